@@ -1,0 +1,364 @@
+.. ============================================================================
+.. interface.rst : ports, registers, bus and stream formats
+.. ============================================================================
+
+=====================================
+Cornelian-MBIST interface
+=====================================
+
+1 Conventions
+=============
+
+All ports are synchronous to ``clk_i`` unless stated. Resets are active low
+(``rst_ni``). Packed structures are listed from the least significant field
+up, with their bit positions. Types are defined in ``cm_mbist_pkg``.
+Every valid/ready port transfers on a rising edge where both are high, and a
+source holds valid and its payload until the transfer, except on reset and
+abort (section 8).
+
+2 Controller ports
+==================
+
+The controller ``cm_mbist_top`` has one parameter, ``MEM_TABLE`` (type
+``cm_mem_table_t``), whose default is the chip's memory table. Its ports are
+listed below.
+
+.. table:: Ports of cm_mbist_top
+
+   ================ ====== ======= ===================================================
+   Port             Dir    Width   Description
+   ================ ====== ======= ===================================================
+   clk_i            in     1       Clock, 64 MHz
+   rst_ni           in     1       Controller reset, asynchronous, active low
+   psel_i           in     1       APB select
+   penable_i        in     1       APB enable
+   pwrite_i         in     1       APB write
+   paddr_i          in     12      APB byte address
+   pwdata_i         in     32      APB write data
+   pstrb_i          in     4       APB write strobes
+   pprot_i          in     3       APB protection, ignored
+   prdata_o         out    32      APB read data
+   pready_o         out    1       APB ready
+   pslverr_o        out    1       APB error
+   irq_o            out    1       Interrupt, level, active high
+   start_i          in     1       Production start pin, asynchronous
+   done_o           out    1       Run done
+   go_o             out    1       Go result, valid while done_o is high
+   tbus_sel_o       out    8       Test bus selection (``cm_tbus_sel_t``)
+   tbus_req_o       out    272     Test bus request (``cm_tbus_req_t``)
+   tbus_rdata_i     in     256     Test bus return data
+   exp_valid_o      out    1       Export stream valid
+   exp_ready_i      in     1       Export stream ready
+   exp_data_o       out    4       Export nibble
+   exp_first_o      out    1       First nibble of a group
+   exp_last_o       out    1       Last nibble of a group
+   sig_valid_o      out    1       Repair signature valid
+   sig_ready_i      in     1       Repair signature ready
+   sig_o            out    55      Repair signature (``cm_signature_t``)
+   fuse_valid_i     in     1       Repair value from the fuse controller, valid
+   fuse_ready_o     out    1       Repair value ready
+   fuse_mem_i       in     5       Memory ID of the repair value
+   fuse_repair_i    in     48      Repair value (``cm_repair_t``)
+   ================ ====== ======= ===================================================
+
+The start pin is synchronized by two flops. A rising edge of the
+synchronized pin starts a run while the controller is idle and is ignored
+otherwise. ``done_o`` rises when a run ends and stays high until the next
+run starts.
+
+The fuse port is ready while no run is in progress and the controller is
+out of reset. Each accepted value becomes one repair load on the test bus,
+sent within 3 cycles, with test enable clear.
+
+3 Test bus
+==========
+
+3.1 Selection
+-------------
+
+The selection ``cm_tbus_sel_t`` holds for the test of a memory. It is listed
+below.
+
+.. table:: Test bus selection (cm_tbus_sel_t)
+
+   ======= ======== =========================================================
+   Bits    Field    Description
+   ======= ======== =========================================================
+   1:0     ovr      Override: 0 NONE, 1 SPARE_A, 2 SPARE_B, 3 FUNC
+   6:2     mem_id   Memory ID
+   7       test_en  Test mode for the named memory
+   ======= ======== =========================================================
+
+3.2 Request
+-----------
+
+The request ``cm_tbus_req_t`` is valid for one cycle. It is listed below.
+
+.. table:: Test bus request (cm_tbus_req_t)
+
+   ========= ====== ============================================================
+   Bits      Field  Description
+   ========= ====== ============================================================
+   255:0     data   Write data (bits W-1:0 used), or repair value in bits 47:0
+   269:256   addr   Logical word address (bits A-1:0 used)
+   271:270   cmd    0 IDLE, 1 READ, 2 WRITE, 3 REPAIR
+   ========= ====== ============================================================
+
+READ and WRITE act only on the collar in test mode. REPAIR acts on the
+collar named by ``mem_id``, with or without test enable. The controller
+leaves one IDLE cycle between a selection change and the next READ, WRITE
+or REPAIR, in both directions.
+
+3.3 Return channel
+------------------
+
+Each collar has a return input and output of 256 bits. Its output is its
+input ORed with the read data of its own test-mode read (zero-extended to
+256 bits), in exactly the cycle in which that data leaves the macro, and
+zero otherwise. The first collar's output drives ``tbus_rdata_i``, and the
+last collar's input is tied to zero.
+
+3.4 Bus stage
+-------------
+
+``cm_mbist_tbus_stage`` registers the return channel and, with parameter
+``REQ_STAGE`` set, the selection and request. Its ports are listed below.
+
+.. table:: Ports of cm_mbist_tbus_stage
+
+   ============ ====== ======== ================================================
+   Port         Dir    Width    Description
+   ============ ====== ======== ================================================
+   clk_i        in     1        Clock
+   rst_ni       in     1        Reset (the controller reset)
+   sel_i        in     8        Selection from the controller side
+   req_i        in     272      Request from the controller side
+   sel_o        out    8        Selection to the collars behind the stage
+   req_o        out    272      Request to the collars behind the stage
+   ret_i        in     256      Return from the collars behind the stage
+   ret_o        out    256      Return toward the controller
+   ============ ====== ======== ================================================
+
+A stage adds one cycle to the round trip of every memory behind it, or two
+with ``REQ_STAGE``. The memory table's ``stages`` field of each memory must
+equal the cycles added by the stages between it and the controller. A
+stage's selection and request registers reset to idle.
+
+4 Collar
+========
+
+``cm_mbist_collar`` has the parameters ``MEM_ID`` and ``CFG`` (the memory's
+table entry). Its ports are listed below, with W the width and A the
+address width of the entry.
+
+.. table:: Ports of cm_mbist_collar
+
+   ============== ====== ========= =================================================
+   Port           Dir    Width     Description
+   ============== ====== ========= =================================================
+   clk_i          in     1         Clock
+   rst_ni         in     1         Collar reset, asynchronous, active low
+   func_ce_i      in     1         Functional access enable
+   func_we_i      in     1         Functional write
+   func_addr_i    in     A         Functional address
+   func_wdata_i   in     W         Functional write data
+   func_rdata_o   out    W         Read data of the macro
+   tbus_sel_i     in     8         Test bus selection
+   tbus_req_i     in     272       Test bus request
+   ret_i          in     256       Return channel input
+   ret_o          out    256       Return channel output
+   mem_ce_o       out    1         Macro access enable
+   mem_we_o       out    1         Macro write
+   mem_addr_o     out    A         Macro address
+   mem_wdata_o    out    W         Macro write data
+   mem_rdata_i    in     W         Macro read data
+   mem_row_en_o   out    2         Spare row enables
+   mem_row_o      out    2 x 14    Physical rows replaced by spare rows 0 and 1
+   mem_io_en_o    out    2         IO shift enables
+   mem_io_pos_o   out    2 x 8     IO shift positions
+   ============== ====== ========= =================================================
+
+The macro samples its inputs on the rising edge and returns read data L
+cycles later (L is the entry's latency). Its read data holds until the
+next read returns. Section 5.4 of the specification gives the expected
+repair behaviour of the macro.
+
+The collar reset is synchronized like the controller reset. While it is
+active the collar is out of test mode, ignores the bus, drives zero on its
+own share of the return channel and holds its repair register at zero.
+
+5 Repair value and signature
+============================
+
+The repair value ``cm_repair_t`` (48 bits) is listed below.
+
+.. table:: Repair value (cm_repair_t)
+
+   ======= =========== ==========================================
+   Bits    Field       Description
+   ======= =========== ==========================================
+   1:0     row_en      Spare row 1 and 0 enables
+   15:2    row[0]      Physical row replaced by spare row 0
+   29:16   row[1]      Physical row replaced by spare row 1
+   31:30   io_en       IO shift 1 and 0 enables
+   39:32   io_pos[0]   IO shift 0 position
+   47:40   io_pos[1]   IO shift 1 position
+   ======= =========== ==========================================
+
+The signature ``cm_signature_t`` (55 bits) is listed below.
+
+.. table:: Repair signature (cm_signature_t)
+
+   ======= ======== =====================================================
+   Bits    Field    Description
+   ======= ======== =====================================================
+   4:0     mem_id   Memory ID
+   6:5     status   Result, 2 repaired or 3 fail
+   54:7    repair   Repair value loaded into the collar
+   ======= ======== =====================================================
+
+6 Registers
+===========
+
+6.1 Access
+----------
+
+The APB4 port is 32 bits wide. Every access takes exactly one wait state:
+PREADY is low in the first cycle of the access phase and high in the
+second. Read data is taken in the first cycle of the access phase. Write
+strobes apply per byte. An access ends with PSLVERR, and changes nothing,
+when it meets one of the cases below.
+
+* The address is not in the map.
+* A write to a read-only register.
+* A write to CTRL, MEM_EN, PAUSE_LEN or the microcode store while busy.
+* A write of START to CMD while busy (ABORT in the same write is ignored).
+
+6.2 Map
+-------
+
+The register map is listed below. Reset values are given for a chip table
+(MEM_EN resets to the present memories of the table).
+
+.. table:: Register map
+
+   ======== ============ ====== ============= =================================================
+   Offset   Name         Access Reset         Fields
+   ======== ============ ====== ============= =================================================
+   0x000    CTRL         RW     0x0000_0004   [0] MODE (1 fault analysis), [1] ALG (1 store),
+                                              [2] REPAIR_EN, [3] SPARE_EN
+   0x004    CMD          WO     0             [0] START, [1] ABORT; reads as zero
+   0x008    MEM_EN       RW     present mask  One bit per memory; absent memories read zero
+   0x00C    PAUSE_LEN    RW     0x0000_0400   [23:0] pause length in cycles
+   0x010    STATUS       RO     0             [0] BUSY, [1] DONE, [2] GO, [3] ABORTED,
+                                              [8:4] CUR_MEM, [15:12] PHASE
+   0x014    ERROR        RO     0             [0] NO_END, [1] EMPTY_ELEM, [2] LONG_ELEM,
+                                              [3] PAUSE_IN_ELEM, [4] NO_MEMORY
+   0x018    IRQ_EN       RW     0             [0] DONE, [1] ERROR
+   0x01C    IRQ_STATUS   W1C    0             [0] DONE, [1] ERROR
+   0x020    RESULT0      RO     0             2 bits per memory 0 to 15
+   0x024    RESULT1      RO     0             2 bits per memory 16 to 31
+   0x028    SIG0         RO     0             Last signature bits 31:0
+   0x02C    SIG1         RO     0             Last signature bits 54:32
+   0x030    SPARE        RO     0             [3:0] bad spare row 0, row 1, column 0, column 1
+   0x034    FAIL_CNT     RO     0             Failing reads of the run, saturating
+   0x038    REC_CNT      RO     0             Fault records exported, saturating
+   0x03C    PART_CNT     RO     0             Partial records exported, saturating
+   0x040    GRP_CNT      RO     0             Groups exported, saturating
+   0x044    ID           RO     0x434D_0100   Block identification
+   0x100    UCODE[0..63] RW     0             [4:0] microcode word, at 0x100 + 4 x index
+   ======== ============ ====== ============= =================================================
+
+START clears STATUS (except BUSY, which is set), ERROR, RESULT0, RESULT1,
+SPARE and the counters. DONE and ERROR of IRQ_STATUS are set when a run
+ends and when it ends with an error, and ``irq_o`` is the OR of the enabled
+bits. The phase codes are 0 idle, 1 check, 2 select, 3 main, 4 spare A,
+5 spare B, 6 analyze, 7 repair, 8 verify, 9 release.
+
+6.3 Microcode word
+------------------
+
+The microcode word is listed below.
+
+.. table:: Microcode word (cm_uc_word_t)
+
+   ====== ======= ==========================================================
+   Bits   Field   Description
+   ====== ======= ==========================================================
+   1:0    code    0 END, 1 ELEM, 2 READ, 3 WRITE
+   2      arg0    ELEM: order (1 down); READ, WRITE: polarity
+   3      arg1    ELEM: stepping (1 fast row)
+   4      arg2    ELEM: pause element
+   ====== ======= ==========================================================
+
+7 Export stream
+===============
+
+7.1 Framing
+-----------
+
+The stream carries one nibble per transfer. Bits leave in order, bit 0 of
+each nibble first. ``exp_first_o`` marks the first nibble of a group and
+``exp_last_o`` its final nibble. A receiver drops a group that has no last
+nibble when it sees the next first nibble.
+
+7.2 Layouts
+-----------
+
+Every item starts with a type bit, 0 for an element marker and 1 for a fault
+record. Fields follow in the order given, each least significant bit first.
+The element marker is listed below.
+
+.. table:: Element marker
+
+   ======== ======= ===================================================
+   Field    Bits    Description
+   ======== ======= ===================================================
+   type     1       0
+   mem_id   5       Memory ID
+   pass     4       Pass (background index)
+   element  5       Element number
+   reads    3       Reads of the element minus one (R - 1)
+   ======== ======= ===================================================
+
+The fault record is listed below.
+
+.. table:: Fault record
+
+   ========= ========== ================================================
+   Field     Bits       Description
+   ========= ========== ================================================
+   type      1          1
+   partial   1          Entry closed early because the CAM was full
+   row       A - C      Physical row
+   col       C          Physical column
+   mask      R          Read-position mask, bit i for read position i
+   syndrome  variable   Compressed syndrome, ceil(W/8) symbol codes
+   ========= ========== ================================================
+
+A group is one marker, its records, and zero bits up to the nibble
+boundary.
+
+8 Requests that meet
+====================
+
+The outcome of every pair of requests that can meet on one register,
+resource or address in the same cycle is listed below.
+
+.. table:: Meeting requests
+
+   ==================================================== =====================================================
+   Requests                                             Outcome
+   ==================================================== =====================================================
+   Start pin edge and START write in one cycle          One run starts; the write ends without error
+   START write and the run ending in the same cycle     The run is still busy: PSLVERR, no new run
+   ABORT write and the run ending in the same cycle     Order free: done is set either way, ABORTED may be 0
+   IRQ_STATUS clear and a new event in one cycle        The event wins, the bit stays set
+   STATUS read in the cycle done rises                  Order free: the read returns the old or new value
+   Fuse transfer and a start in one cycle               The repair load is sent before the run's selection
+   Repair load and a functional access in one cycle     The access uses the old repair value
+   Functional access in test mode                       Ignored; the macro sees the test bus
+   Controller reset during a repair load                The load either completes whole or does not happen
+   Abort with export or signature ready held low        Valid falls without a transfer; group cut
+   Two failing reads of one address in one element      One record, masks and syndromes ORed
+   ==================================================== =====================================================

@@ -1,0 +1,487 @@
+.. ============================================================================
+.. specification.rst : behaviour of the Cornelian-MBIST controller
+.. ============================================================================
+
+==============================================
+Cornelian-MBIST controller specification
+==============================================
+
+1 Design
+========
+
+Cornelian-MBIST is a memory built-in self-test, diagnosis and repair
+controller. One controller (``cm_mbist_top``) serves up to 32 SRAMs, each
+wrapped in a collar (``cm_mbist_collar``). Controller and collars are joined
+by a shared test bus, with register stages (``cm_mbist_tbus_stage``) where the
+chip needs them. The controller tests one memory at a time, in ascending
+memory ID order.
+
+The block runs on one clock at 64 MHz. Port names, the register map, the
+test bus and all stream formats are given in the interface document
+(Cornelian-MBIST interface, all sections). This document gives the behaviour.
+
+The memories of the chip are described by a constant memory table, which is
+a parameter of the controller and of every collar. Each entry holds the
+fields below.
+
+.. table:: Memory table entry
+
+   ============ ======================================================
+   Field        Meaning
+   ============ ======================================================
+   present      The entry describes a memory
+   addr_bits    Address width A, 8 to 14 (256 to 16K words)
+   col_bits     Column address width C, 0 to 3 (column mux 1 to 8)
+   width        Data width W, 8 to 256
+   latency      Read latency L of the macro, 1 to 3 cycles
+   stages       Extra round-trip cycles S of bus stages, 0 to 3
+   row_swap     Swap of logical row bits 0 and 1 in the row permutation
+   row_xor      XOR mask of the row permutation
+   col_xor      XOR mask of the column permutation
+   ============ ======================================================
+
+A logical address is ``{row, col}`` with the row in the upper A-C bits and
+the column in the lower C bits. The physical row is the logical row with
+bits 0 and 1 exchanged when row_swap is set, XORed with row_xor. The physical
+column is the logical column XORed with col_xor. Diagnosis and repair always
+use physical coordinates. The IO index (bit position in the word, 0 to W-1)
+is the same in both views.
+
+The round trip D of a memory is L + 2 + S cycles (3 to 8).
+
+2 Test run
+==========
+
+2.1 Start and configuration
+---------------------------
+
+A run starts on a rising edge of the start pin or on a write of START to the
+command register, in both cases only while the controller is idle. The run
+configuration (mode, algorithm source, repair and spare enables, memory
+enable mask, pause length) is sampled at start and holds for the run.
+
+The two modes differ only in diagnosis. In fault-analysis mode, failing
+reads of the main passes go to the syndrome CAM and the export stream. In
+production mode nothing is exported. The algorithm source selects the
+built-in March C- ROM or the microcode store independently of the mode. The
+register reset values select production mode, the ROM, repair enabled and
+every memory of the table, so a start pin pulse after reset runs the
+production test.
+
+When the microcode store is selected, the program is checked first (section
+3.3). A malformed program ends the run at once with its error cause, done
+set, go clear and no memory tested. An empty memory enable mask ends the run
+with the error cause ``NO_MEMORY``, done set and go clear.
+
+2.2 Phases of one memory
+------------------------
+
+For each memory in the enable mask, in ascending ID order, the controller
+runs the phases below. The current memory and phase are visible in the
+status register.
+
+1. Select. The selection on the test bus names the memory with test mode set
+   and the override at no repair. One idle bus cycle separates every change
+   of the selection from the next access, in both directions.
+2. Main passes. The algorithm runs once per background, B times, with
+   B = ceil(log2(W)) + 1 (4 at W = 8, 9 at W = 256).
+3. Spare passes. They run only when the main passes saw a failing read and
+   repair or spare testing is enabled. Spare pass A runs the algorithm with
+   all B backgrounds over the whole memory with override ``SPARE_A``. Spare
+   pass B runs it with all B backgrounds over logical rows 0 to 3 only, with
+   override ``SPARE_B``. Section 5.3 gives the placements. Together they read
+   every cell of both spare rows and both spare columns under every
+   background and every element of the algorithm.
+4. Analysis. With repair enabled, the analyzer decides whether and how the
+   memory can be repaired (section 8).
+5. Repair. A repairable memory gets its repair value loaded into the collar
+   by a repair load command.
+6. Verify passes. After a repair load, the algorithm runs again with all B
+   backgrounds over the whole memory with override ``FUNC``, that is through
+   the repair just loaded. Any failing read makes the memory unrepairable.
+7. Signature. When the memory needed repair (a failing main read with repair
+   enabled), the repair signature is offered on the signature port and held
+   until it is taken or the run is aborted.
+8. Release. Reads in flight retire, the CAM and the export stream drain for
+   this memory, and the selection returns to functional mode.
+
+A memory's result is one of the values below.
+
+.. table:: Per-memory result
+
+   ============ ====== ==================================================
+   Result       Code   Condition
+   ============ ====== ==================================================
+   untested     0      Not in the mask, or not reached before an abort
+   pass         1      No failing read in the main passes
+   repaired     2      Failing main reads, repair loaded, verify passed
+   fail         3      Failing main reads and no verified repair
+   ============ ====== ==================================================
+
+The run ends with done set. Go is set when no error occurred, the run was
+not aborted, and every tested memory passed or was repaired.
+
+3 Sequencer
+===========
+
+3.1 Operations
+--------------
+
+The sequencer issues at most one operation per cycle. An operation is a read
+or a write of one address with a data polarity. Write data and expected read
+data are the current background, inverted when the polarity is 1.
+
+The March index of an element runs from 0 to N-1 for up order and from N-1
+to 0 for down order, with N the number of addresses covered (the whole
+memory, or 4 x 2^C addresses in spare pass B). With fast-column stepping the
+index is the logical address. With fast-row stepping the low A-C index bits
+are the row and the high C bits the column. In spare pass B the row takes
+the low 2 index bits (fast row) or the bits above the column (fast column).
+
+An element applies its operation list (1 to 8 reads and writes) to each
+address in turn. Every operation carries the pass (background index), the
+element number (counted from 0 over all elements of the algorithm, pause
+elements included) and, for reads, the read position (0 to 7, the number of
+earlier reads at this address in this element).
+
+3.2 Timing
+----------
+
+With the read credit high, operations follow each other with no idle cycle
+inside an element, including reads and writes of one address and reads of
+consecutive addresses. At most 2 idle cycles separate the last operation of
+an element from the first operation of the next, and the same holds across
+a background change. A pause element holds the bus idle for exactly the
+programmed pause length, counted in cycles, in addition to that turnaround.
+
+For a fault-free memory of N words, every pass of March C- takes at most
+10N + 24 cycles from its first bus access to the first access of the next
+pass, and the whole memory at most B(10N + 24) cycles from its first access
+to the cycle in which its selection is released.
+
+A read is issued only while the read credit is high. The credit is formed
+from the reads in flight and the free entries of the CAM and the analyzer's
+queue (sections 7 and 8). Holding a read holds every later operation.
+
+3.3 Algorithms and microcode
+----------------------------
+
+The built-in ROM holds March C- with 6 elements and 10N operations:
+{up(w0); up(r0,w1); up(r1,w0); down(r0,w1); down(r1,w0); up(r0)}.
+Elements with either order run up.
+
+The microcode store holds 64 words of 5 bits. Each word is one of the codes
+below; the interface document gives the bit layout.
+
+.. table:: Microcode words
+
+   ====== ================================================================
+   Code   Meaning
+   ====== ================================================================
+   END    End of the program
+   ELEM   Opens an element; arguments order (up, down), stepping (fast
+          column, fast row) and pause
+   READ   Read with the expected polarity in the argument
+   WRITE  Write with the polarity in the argument
+   ====== ================================================================
+
+An element is an ELEM word followed by its READ and WRITE words, up to the
+next ELEM or END word. An ELEM word with pause set is a pause element and has
+no operations. The program is read from word 0, and the first word must be
+ELEM or END. The check at start reports the first fault found, scanning from
+word 0, as one of the causes below, and the run does not start.
+
+.. table:: Program check
+
+   ================= ===========================================================
+   Cause             Condition
+   ================= ===========================================================
+   NO_END            No END word in the 64 words
+   EMPTY_ELEM        An ELEM without pause followed by ELEM or END, or a READ or
+                     WRITE before the first ELEM
+   LONG_ELEM         More than 8 READ and WRITE words in one element
+   PAUSE_IN_ELEM     A pause element followed by a READ or WRITE word
+   ================= ===========================================================
+
+A program of only END is legal and runs no operation. The check scans at
+most 64 words, one per cycle.
+
+4 Data backgrounds
+==================
+
+Background 0 is solid (all zeros). Background k, for k from 1 to B-1, has
+bit i equal to bit k-1 of i (0101..., 0011..., and so on). Bits at and above
+W are zero and are not compared.
+
+5 Test bus and collar
+=====================
+
+5.1 Protocol
+------------
+
+The test bus carries a selection (test enable, memory ID, override) and a
+per-cycle request (command, logical address, data) from the controller, and
+read data back. The controller registers both onto the bus. A collar is in
+test mode while the selection has test enable set and names its memory ID.
+
+A read request placed on the bus in cycle t is sampled by the macro at the
+end of cycle t. Its data appears on the collar's return output L cycles
+later and reaches the controller's return register S cycles later again.
+A collar returns zero on every cycle except the one that carries the data of
+its own test-mode read, so the return channel is the OR of all collars and
+bus stages.
+
+A repair load command (``REPAIR``) writes the 48-bit repair value from the
+data field into the functional repair register of the collar named by the
+selection, whether or not test enable is set.
+
+5.2 Collar
+----------
+
+Outside test mode the macro is driven from the functional port, and its row
+redundancy and IO-shift ports from the functional repair register. In test
+mode the macro is driven from the test bus, functional accesses are
+ignored, and the override drives the repair ports. The functional read data
+is the macro output in both modes.
+
+The functional repair register is written only by a repair load and cleared
+only by the collar's own reset. Leaving test mode for any reason restores
+the functional repair at once.
+
+5.3 Overrides
+-------------
+
+The override selects the repair seen by the macro in test mode.
+
+.. table:: Test-mode overrides
+
+   ========= ==================================================================
+   Override  Repair ports
+   ========= ==================================================================
+   NONE      No spare row, no IO shift
+   SPARE_A   Spare rows 0 and 1 on the physical rows of logical rows 0 and 1;
+             both IO shifts at position W-2 (IOs W-2, W-1 on spare columns
+             W, W+1)
+   SPARE_B   Spare rows 0 and 1 on the physical rows of logical rows 2 and 3;
+             both IO shifts at position 0 (IO i on column i+2)
+   FUNC      The functional repair register
+   ========= ==================================================================
+
+5.4 Repairable macro
+--------------------
+
+The collar expects a macro with W + 2 physical columns, the two spare
+columns at W and W+1, and two spare rows. IO i reads and writes physical
+column i + [io_en0 and i >= io_pos0] + [io_en1 and i >= io_pos1]. An access
+to a physical row equal to row_row0 with row_en0 set uses spare row 0, and
+else one equal to row_row1 with row_en1 set uses spare row 1. Row
+comparison is on the physical row of the address.
+
+6 Comparator
+============
+
+The comparator forms the Hamming syndrome, expected data XOR read data
+masked to W bits, for every read. A read fails when its syndrome is not
+zero. Every operation leaves the comparator in issue order, with its pass,
+element, read position, physical row and column, element-end and pass-end
+markers, fail flag and syndrome.
+
+Every failing read also produces a fail summary for the analyzer, formed as
+follows.
+
+* Main passes: the failing IOs that are not must-repair columns of the
+  analyzer; their count saturated at 3, and the two lowest of them.
+* Spare passes on a row that holds a spare row (logical rows 0 and 1 in
+  pass A, 2 and 3 in pass B): every failing IO, converted to its physical
+  column; count and the two lowest columns, with the spare row index.
+* Spare passes on other rows: only IOs W-2 and W-1, which read the spare
+  columns; the positions are the spare columns W and W+1.
+* Verify passes: no summary.
+
+Must-repair marks are ignored in the spare passes, so a dead spare column
+behind a must-repair IO is still seen.
+
+7 Diagnosis path
+================
+
+7.1 Syndrome accumulation
+-------------------------
+
+In fault-analysis mode, failing reads of the main passes enter a CAM of 16
+entries keyed by memory ID, physical row and physical column. An entry
+holds the pass, the element number, the read-position mask (one bit per
+read of the element) and the OR of the syndromes of its reads. An entry is
+open while its element is in progress at the CAM input and closes when the
+element-end marker of that element reaches it. Only open entries match. A
+failing read that matches an open entry merges into it, and a miss
+allocates a new entry.
+
+Let F be the most reads in flight for the memory, D + 3. The CAM is full
+when its open entries reach 16 - F. A failing read that finds it full
+closes the oldest open entry with the partial flag set, before it
+allocates. Closed entries are exported in closing order, and the entries
+of one element close in allocation order when its end marker arrives. The
+record sequence therefore depends only on the memory contents and the
+algorithm. The read credit is low while the entries in use plus the reads
+in flight reach 16.
+
+Spare and verify passes never enter the CAM.
+
+7.2 Syndrome compressor
+-----------------------
+
+The syndrome of a record is coded as ceil(W/8) symbols of 8 bits, symbol 0
+first (bits 7 to 0). Bits above W in the last symbol are zero.
+
+.. table:: Symbol codes
+
+   ================ ============ ===================================
+   Symbol           Code length  Code, first bit sent first
+   ================ ============ ===================================
+   all zero         1            ``0``
+   one bit set      5            ``1``, ``0``, bit position p[0..2]
+   any other value  10           ``1``, ``1``, symbol bits s[0..7]
+   ================ ============ ===================================
+
+7.3 Records and groups
+----------------------
+
+Records are sent in groups, one group for each element that has records.
+A group is an element marker followed by the fault records of that element
+in export order, then zero bits to the next nibble boundary. Every field is
+sent least significant bit first. Field widths follow the memory (row
+A-C bits, column C bits, mask equal to the element's read count R). The
+interface document gives the layouts and the stream framing.
+
+A group ends after the element's last record, known once the element has
+closed. Valid may stay low between records inside a group. A controller
+reset or an abort cuts the group in flight, which then has no last flag.
+
+7.4 Compression ratio
+---------------------
+
+The compression ratio R is compressed bits over original bits. For address
+and March syndrome, the original is, for every failing read, the address
+(A bits) plus the March syndrome of the whole test (one bit per read of the
+test at that address, R_total = reads per address x B). The compressed
+count is every bit of the stream (markers, type bits, partial flags,
+addresses, masks and padding) except the compressed syndromes. For Hamming
+syndromes, the original is W bits per fault record and the compressed count
+is the compressed syndrome bits.
+
+R is measured on memories of 2K x 64, 1K x 128 and 512 x 256 (col_bits 1,
+no permutation) with 100, 250 and 500 faults drawn from fixed seeds. Each
+fault sits at a distinct random cell. Fault types are drawn with equal
+weight from stuck-at 0, stuck-at 1, transition up, transition down, and
+idempotent, inversion and state coupling with the aggressor in a random
+cell of the same word row. R is reported for March C- and for the
+fault-analysis program (section 9).
+
+8 Redundancy analysis and repair
+================================
+
+8.1 Main passes
+-----------------
+
+With repair enabled, the analyzer works on the fail summaries of the main
+passes, per memory, with rows as physical rows and columns as IOs. It
+assumes two good spare rows and two good spare columns. A new cell is a
+failing (row, IO) not already stored and not on a must-repair line.
+
+* A summary with three or more new failing IOs marks its row must-repair.
+* Otherwise, the new cells are added to the row and column counters before
+  anything is stored. A row whose count would exceed the spare columns not
+  yet assigned becomes must-repair, and a column against the spare rows
+  likewise. The rule is applied until nothing changes.
+* The cells of every must-repair line leave the store. More must-repair
+  rows than spare rows, or columns than spare columns, make the memory
+  unrepairable.
+* Only the remaining new cells are stored. The store holds 8 cells, and a
+  remaining cell that finds it full makes the memory unrepairable.
+
+Fail summaries wait in a queue of F entries. The read credit is low while
+the queued summaries plus the reads in flight reach F.
+
+8.2 Spare passes
+----------------
+
+Each spare records up to two failing positions (physical columns for a spare
+row, physical rows for a spare column) and an overflow flag. A spare with
+overflow is bad. A failing cell at a spare row and spare column crossing is
+recorded on both spares.
+
+8.3 Allocation
+--------------
+
+After the spare passes, the must-repair rule runs again over the store with
+the spares that are not bad. Then every order of the remaining good spares
+is tried (at most 6 for two rows and two columns). For each order the
+stored cells are walked in store order, and every cell not yet covered
+takes the next spare of the order, as a row spare for its row or a column
+spare for its IO. When a spare is used, its failing positions are added to
+the cells to be covered. An order succeeds when every cell is covered, and
+the first order that succeeds gives the repair. Both spares of a kind are
+tried in either order, so a spare with one failing position can be used
+where the other spare covers that position.
+
+8.4 Repair value and signature
+------------------------------
+
+Chosen rows go to spare rows, and chosen IOs to IO-shift positions that
+skip a bad spare column. The signature holds the memory ID, the result and
+the repair value. It is offered only for a memory that needed repair, after
+its verify passes, and the test waits while the fuse controller is not
+ready.
+
+9 Fault-analysis algorithm
+==========================
+
+The fault-analysis algorithm extends March C- with a read after every write
+and two pause elements for retention faults. It is loaded into the
+microcode store by software and runs with 16N operations plus two pauses:
+{up(w0); up(r0,w1,r1); up(r1,w0,r0); down(r0,w1,r1); down(r1,w0,r0);
+pause; up(r0,w1); pause; up(r1)}.
+
+10 Reset, abort and errors
+==========================
+
+10.1 Controller reset
+---------------------
+
+The controller reset input is asynchronous. It is taken through a clocked
+register, so the internal reset is asserted at the second rising clock
+edge after the input falls and released at the second rising edge after it
+rises. Every controller flop, the bus selection included, changes at one
+clock edge, so a collar never sees a partly cleared selection or repair
+value. While the reset input is low or the internal reset is active, the
+APB port does not complete a transfer (PREADY low), export and signature
+valid are low and fuse ready is low. The first transfer after the internal
+reset releases is handled normally.
+
+A controller reset ends the run. Every collar returns to functional mode
+with its repair register kept, and a group in flight on the export stream
+is cut.
+
+10.2 Collar reset
+-----------------
+
+A collar reset affects that collar alone. It is synchronized like the
+controller reset. While it is active the collar is out of test mode,
+ignores the bus, returns zero and has its repair register cleared. A test
+running on that memory sees the resulting fails and reports them.
+
+10.3 Abort
+----------
+
+Abort stops the run at an operation boundary, retires the reads in flight,
+drops the CAM contents, cuts the export group in flight and withdraws a
+pending signature offer, whatever the ready inputs do. The memory in test
+and every later one stay untested. Done and the aborted flag are set, and
+busy falls, at most 24 cycles after the cycle in which the abort write
+completes.
+
+10.4 Requests that meet
+-----------------------
+
+The interface document lists every place where requests meet on one
+register, resource or address, and the outcome for each.
