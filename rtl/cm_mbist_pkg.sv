@@ -204,7 +204,9 @@ package cm_mbist_pkg;
     STEP_FAST_ROW = 1'b1
   } cm_step_e;
 
-  // Sequencer to address generator, one per cycle
+  // Sequencer to address generator, one per cycle. first: first operation of
+  // the element (counter loads its start); adv: last operation at this address
+  // (counter steps after it); last_elem: last element with operations in the pass.
   typedef struct packed {
     cm_op_kind_e       kind;
     logic              pol;
@@ -216,8 +218,7 @@ package cm_mbist_pkg;
     cm_step_e          step;
     logic              first;
     logic              adv;
-    logic              elem_end;
-    logic              pass_end;
+    logic              last_elem;
   } cm_seq_op_t;
 
   // Operation tag: travels with the operation to the comparator

@@ -135,9 +135,10 @@ module cm_mbist_top
   logic                  analyze;
   logic                  analyze_done;
   cm_bira_result_t       bira_result;
-  logic                  repair;
-  logic                  repair_done;
   cm_repair_t            repair_value;
+  logic                  sig_offer;
+  cm_result_e            sig_status;
+  logic                  sig_done;
 
   cm_mbist_seq #(
     .MEM_TABLE (MEM_TABLE)
@@ -171,9 +172,10 @@ module cm_mbist_top
     .analyze_o      (analyze),
     .analyze_done_i (analyze_done),
     .bira_result_i  (bira_result),
-    .repair_o       (repair),
-    .repair_done_i  (repair_done),
     .repair_value_i (repair_value),
+    .sig_offer_o    (sig_offer),
+    .sig_status_o   (sig_status),
+    .sig_done_i     (sig_done),
     .fuse_valid_i   (fuse_valid_i),
     .fuse_ready_o   (fuse_ready_o),
     .fuse_mem_i     (fuse_mem_i),
@@ -271,7 +273,7 @@ module cm_mbist_top
   assign read_credit  = 1'b1;
   assign analyze_done = analyze;
   assign bira_result  = '0;
-  assign repair_done  = repair;
+  assign sig_done     = sig_offer;
   assign repair_value = '0;
   assign last_sig     = '0;
   assign spare_health = '0;
