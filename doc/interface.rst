@@ -61,14 +61,19 @@ listed below.
    fuse_repair_i    in     48      Repair value (``cm_repair_t``)
    ================ ====== ======= ===================================================
 
-The start pin is synchronized by two flops. A rising edge of the
+The start pin is synchronized by two flops that reset to high, so a pin
+held high through reset does not start a run. A rising edge of the
 synchronized pin starts a run while the controller is idle and is ignored
 otherwise. ``done_o`` rises when a run ends and stays high until the next
 run starts.
 
-The fuse port is ready while no run is in progress and the controller is
-out of reset. Each accepted value becomes one repair load on the test bus,
-sent within 3 cycles, with test enable clear.
+The fuse port is ready while no run is in progress, no earlier fuse value
+is still being sent, and the controller is out of reset, so it takes at
+most one value every 4 cycles. Each accepted value becomes, within 3
+cycles, a selection naming its memory with test enable clear, then one
+REPAIR command. Every accepted value is sent before the first selection of
+a run that starts later. A value accepted less than 3 cycles before the
+internal reset asserts may be lost and must be sent again.
 
 3 Test bus
 ==========
@@ -142,7 +147,9 @@ last collar's input is tied to zero.
 A stage adds one cycle to the round trip of every memory behind it, or two
 with ``REQ_STAGE``. The memory table's ``stages`` field of each memory must
 equal the cycles added by the stages between it and the controller. A
-stage's selection and request registers reset to idle.
+stage takes the controller reset through its own two-flop synchronizer, so
+its registers reset at the same edge as the controller's, and its selection
+and request registers reset to idle.
 
 4 Collar
 ========
@@ -270,10 +277,14 @@ The register map is listed below. Reset values are given for a chip table
    ======== ============ ====== ============= =================================================
 
 START clears STATUS (except BUSY, which is set), ERROR, RESULT0, RESULT1,
-SPARE and the counters. DONE and ERROR of IRQ_STATUS are set when a run
+SPARE and the counters. A CMD write with both START and ABORT while idle
+starts a run and ignores ABORT. FAIL_CNT counts the failing reads of every
+phase. SPARE holds the bad spares found by the last memory that ran spare
+passes. DONE and ERROR of IRQ_STATUS are set when a run
 ends and when it ends with an error, and ``irq_o`` is the OR of the enabled
 bits. The phase codes are 0 idle, 1 check, 2 select, 3 main, 4 spare A,
-5 spare B, 6 analyze, 7 repair, 8 verify, 9 release.
+5 spare B, 6 analyze, 7 repair (also while the signature waits), 8 verify,
+9 release. A fuse load does not change the phase.
 
 6.3 Microcode word
 ------------------
@@ -317,7 +328,7 @@ The element marker is listed below.
    type     1       0
    mem_id   5       Memory ID
    pass     4       Pass (background index)
-   element  5       Element number
+   element  6       Element number
    reads    3       Reads of the element minus one (R - 1)
    ======== ======= ===================================================
 
@@ -356,6 +367,7 @@ resource or address in the same cycle is listed below.
    IRQ_STATUS clear and a new event in one cycle        The event wins, the bit stays set
    STATUS read in the cycle done rises                  Order free: the read returns the old or new value
    Fuse transfer and a start in one cycle               The repair load is sent before the run's selection
+   Fuse transfer while a previous value is being sent   Not possible: fuse ready is low
    Repair load and a functional access in one cycle     The access uses the old repair value
    Functional access in test mode                       Ignored; the macro sees the test bus
    Controller reset during a repair load                The load either completes whole or does not happen

@@ -141,8 +141,8 @@ the low 2 index bits (fast row) or the bits above the column (fast column).
 An element applies its operation list (1 to 8 reads and writes) to each
 address in turn. Every operation carries the pass (background index), the
 element number (counted from 0 over all elements of the algorithm, pause
-elements included) and, for reads, the read position (0 to 7, the number of
-earlier reads at this address in this element).
+elements included, at most 63) and, for reads, the read position (0 to 7,
+the number of earlier reads at this address in this element).
 
 3.2 Timing
 ----------
@@ -159,9 +159,17 @@ For a fault-free memory of N words, every pass of March C- takes at most
 pass, and the whole memory at most B(10N + 24) cycles from its first access
 to the cycle in which its selection is released.
 
-A read is issued only while the read credit is high. The credit is formed
-from the reads in flight and the free entries of the CAM and the analyzer's
-queue (sections 7 and 8). Holding a read holds every later operation.
+A read is issued only while the read credit is high. The reads in flight
+in a cycle are the reads issued in earlier cycles that have not yet left the
+comparator. Their number is at most F = D + 3, which is also their number in
+a long run of reads. The credit is high while the entries of the CAM in use
+plus the reads in flight are fewer than 16, and the summaries queued at the
+analyzer plus the reads in flight are fewer than 12, so a fault-free run is
+never held. Holding a read holds every later operation.
+
+A memory that fails its main passes with repair enabled takes at most
+3B(10N + 24) + B(40 x 2^C + 24) cycles of passes, plus 512 cycles of
+analysis and the time the signature waits for the fuse controller.
 
 3.3 Algorithms and microcode
 ----------------------------
@@ -188,15 +196,19 @@ below; the interface document gives the bit layout.
 An element is an ELEM word followed by its READ and WRITE words, up to the
 next ELEM or END word. An ELEM word with pause set is a pause element and has
 no operations. The program is read from word 0, and the first word must be
-ELEM or END. The check at start reports the first fault found, scanning from
-word 0, as one of the causes below, and the run does not start.
+ELEM or END. Argument bits that a code does not use are ignored. The check at
+start scans from word 0 and reports the first fault it reaches as one of the
+causes below, and the run does not start. A fault is reached at the word that
+shows it, and reaching the end of the store without END is NO_END (so an ELEM
+at word 63 gives NO_END). With a program fault the memory mask is not
+checked.
 
 .. table:: Program check
 
    ================= ===========================================================
    Cause             Condition
    ================= ===========================================================
-   NO_END            No END word in the 64 words
+   NO_END            No END word in the 64 words at an element boundary
    EMPTY_ELEM        An ELEM without pause followed by ELEM or END, or a READ or
                      WRITE before the first ELEM
    LONG_ELEM         More than 8 READ and WRITE words in one element
@@ -317,9 +329,10 @@ failing read that matches an open entry merges into it, and a miss
 allocates a new entry.
 
 Let F be the most reads in flight for the memory, D + 3. The CAM is full
-when its open entries reach 16 - F. A failing read that finds it full
-closes the oldest open entry with the partial flag set, before it
-allocates. Closed entries are exported in closing order, and the entries
+when its open entries reach 16 - F. A failing read that misses every open
+entry and finds the CAM full closes the oldest open entry with the partial
+flag set before it allocates. A read that hits an open entry merges and
+never closes another entry. Closed entries are exported in closing order, and the entries
 of one element close in allocation order when its end marker arrives. The
 record sequence therefore depends only on the memory contents and the
 algorithm. The read credit is low while the entries in use plus the reads
@@ -399,39 +412,76 @@ failing (row, IO) not already stored and not on a must-repair line.
 * Only the remaining new cells are stored. The store holds 8 cells, and a
   remaining cell that finds it full makes the memory unrepairable.
 
-Fail summaries wait in a queue of F entries. The read credit is low while
-the queued summaries plus the reads in flight reach F.
+Fail summaries wait in a queue of 12 entries (the most reads in flight
+plus one), and the read credit is held as section 3.2 states.
 
 8.2 Spare passes
 ----------------
 
-Each spare records up to two failing positions (physical columns for a spare
-row, physical rows for a spare column) and an overflow flag. A spare with
-overflow is bad. A failing cell at a spare row and spare column crossing is
-recorded on both spares.
+Each spare records up to two failing positions and an overflow flag. A
+spare with overflow is bad. A spare row records physical bit columns (0 to
+W+1), taken from summaries with the spare-row flag. A spare column records
+physical rows, taken from summaries without the flag whose positions are W
+(spare column 0) or W+1 (spare column 1). A failing cell at a crossing of a
+spare row and a spare column is therefore recorded only on the spare row,
+as position W or W+1.
 
 8.3 Allocation
 --------------
 
 After the spare passes, the must-repair rule runs again over the store with
-the spares that are not bad. Then every order of the remaining good spares
-is tried (at most 6 for two rows and two columns). For each order the
-stored cells are walked in store order, and every cell not yet covered
-takes the next spare of the order, as a row spare for its row or a column
-spare for its IO. When a spare is used, its failing positions are added to
-the cells to be covered. An order succeeds when every cell is covered, and
-the first order that succeeds gives the repair. Both spares of a kind are
-tried in either order, so a spare with one failing position can be used
-where the other spare covers that position.
+the spares that are not bad. The allocation then tries candidates in a fixed
+order until one succeeds. A candidate is a row permutation, a column
+permutation and a kind order, enumerated as nested loops in that order.
+
+* Row permutation: (0, 1) then (1, 0) when both spare rows are good, the
+  one good spare row alone, or none.
+* Column permutation: likewise for the spare columns.
+* Kind order: every distinct order of the row and column spares left after
+  the must-repair lines, in the order RRCC, RCRC, RCCR, CRRC, CRCR, CCRR
+  restricted to the counts left (at most 6).
+
+Must-repair rows take the spare rows in permutation order, lowest row
+first, and must-repair columns likewise. The stored cells are then walked in
+store order, and every cell not yet covered takes the next spare of the
+kind order, as a row spare for its row or a column spare for its IO. The
+candidate fails when a cell finds no spare left.
+
+A used spare brings its failing positions as conditions. A spare row on row
+R with position c < W needs IO c repaired by a column spare. A position W or
+W+1 needs spare column 0 or 1 unused. A spare column with position r needs a
+spare row on row r. Conditions are checked after the walk, and a candidate
+that breaks one fails. The first candidate that covers every cell and meets
+every condition gives the repair.
 
 8.4 Repair value and signature
 ------------------------------
 
-Chosen rows go to spare rows, and chosen IOs to IO-shift positions that
-skip a bad spare column. The signature holds the memory ID, the result and
-the repair value. It is offered only for a memory that needed repair, after
-its verify passes, and the test waits while the fuse controller is not
-ready.
+Spare row k on row R sets row_en[k] and row[k] = R. The IO shifts are set
+from the column spares used, as follows, with W the width.
+
+.. table:: IO shift encoding
+
+   ================================= ========================================
+   Column spares used                io_en, io_pos[0], io_pos[1]
+   ================================= ========================================
+   none                              0, 0, 0
+   spare 0 on IO a                   01, a, 0
+   spare 1 on IO a                   11, a, W-1
+   both, on IOs a < b                11, a, b-1
+   ================================= ========================================
+
+With both, IO W-2 reads spare column 0 and IO W-1 spare column 1 whatever
+the assignment, so both spares must be good.
+
+The signature holds the memory ID, the result (repaired or fail) and the
+repair value loaded into the collar, or zero when none was loaded. It is
+offered only for a memory that needed repair (a failing main read with
+repair enabled), after its verify passes, and the test waits in the repair
+phase while the fuse controller is not ready. The fuse controller must not
+make its signature ready depend on its own fuse transfer. A repair that
+failed its verify passes stays loaded in the collar. Analysis does not run
+for a memory whose main passes did not fail.
 
 9 Fault-analysis algorithm
 ==========================
@@ -451,7 +501,9 @@ pause; up(r0,w1); pause; up(r1)}.
 The controller reset input is asynchronous. It is taken through a clocked
 register, so the internal reset is asserted at the second rising clock
 edge after the input falls and released at the second rising edge after it
-rises. Every controller flop, the bus selection included, changes at one
+rises. The clock must run during reset, and a reset pulse must last at
+least 2 cycles. Bus stages synchronize the same reset in the same way, so
+they reset at the same edge as the controller. Every controller flop, the bus selection included, changes at one
 clock edge, so a collar never sees a partly cleared selection or repair
 value. While the reset input is low or the internal reset is active, the
 APB port does not complete a transfer (PREADY low), export and signature
@@ -475,10 +527,10 @@ running on that memory sees the resulting fails and reports them.
 
 Abort stops the run at an operation boundary, retires the reads in flight,
 drops the CAM contents, cuts the export group in flight and withdraws a
-pending signature offer, whatever the ready inputs do. The memory in test
-and every later one stay untested. Done and the aborted flag are set, and
-busy falls, at most 24 cycles after the cycle in which the abort write
-completes.
+pending signature offer, whatever the ready inputs do. A pause, the program
+check and the analysis stop at once. The memory in test and every later one
+stay untested. Done and the aborted flag are set, and busy falls, at most
+24 cycles after the cycle in which the abort write completes.
 
 10.4 Requests that meet
 -----------------------

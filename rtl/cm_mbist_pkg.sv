@@ -19,7 +19,7 @@ package cm_mbist_pkg;
 
   localparam int unsigned MAX_BKG       = 9;
   localparam int unsigned BKG_W         = 4;
-  localparam int unsigned ELEM_W        = 5;
+  localparam int unsigned ELEM_W        = 6;
   localparam int unsigned MAX_OPS       = 8;
   localparam int unsigned RPOS_W        = 3;
   localparam int unsigned RCNT_W        = 4;
