@@ -1,0 +1,4 @@
++incdir+.
+cm_mbist_pkg.sv
+cm_rst_sync.sv
+cm_mbist_tbus_stage.sv
