@@ -1,0 +1,51 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, mutants and synthesis
+# =============================================================================
+
+BUILD      ?= build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+JOBS       ?= $(shell nproc)
+
+# Shipped builds: file list and top module
+BUILDS          := cm_mbist_top cm_mbist_collar cm_mbist_tbus_stage
+LINT_WAIVERS    := rtl/cm_lint_waivers.vlt
+
+.PHONY: all lint elab test mutants synth clean $(addprefix lint-,$(BUILDS))
+
+all: lint elab test
+
+# =============================================================================
+# Lint
+# =============================================================================
+lint: $(addprefix lint-,$(BUILDS))
+
+define LINT_RULE
+lint-$(1):
+	$(VERILATOR) --lint-only -Wall -Wpedantic $(LINT_WAIVERS) -F rtl/$(1).f --top-module $(1)
+	$(SLANG) --quiet -Weverything -F rtl/$(1).f --top $(1)
+endef
+$(foreach build,$(BUILDS),$(eval $(call LINT_RULE,$(build))))
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# =============================================================================
+# Tests
+# =============================================================================
+include dv/dv.mk
+
+# =============================================================================
+# Mutants
+# =============================================================================
+mutants:
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

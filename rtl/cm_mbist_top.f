@@ -1,0 +1,13 @@
++incdir+.
+cm_mbist_pkg.sv
+cm_mbist_chip_pkg.sv
+cm_rst_sync.sv
+cm_sync.sv
+cm_mbist_regs.sv
+cm_mbist_seq_prog.sv
+cm_mbist_seq.sv
+cm_mbist_addr.sv
+cm_mbist_bkg.sv
+cm_mbist_tbus.sv
+cm_mbist_cmp.sv
+cm_mbist_top.sv

@@ -1,0 +1,29 @@
+# =============================================================================
+# elab.ys : elaboration checks of every shipped build
+# =============================================================================
+
+# Controller
+read_slang -D SYNTHESIS -F rtl/cm_mbist_top.f --top cm_mbist_top
+hierarchy -check -top cm_mbist_top
+proc
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u cm_clk_gate/* %d
+design -reset
+
+# Collar
+read_slang -D SYNTHESIS -F rtl/cm_mbist_collar.f --top cm_mbist_collar
+hierarchy -check -top cm_mbist_collar
+proc
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u
+design -reset
+
+# Bus stage
+read_slang -D SYNTHESIS -F rtl/cm_mbist_tbus_stage.f --top cm_mbist_tbus_stage
+hierarchy -check -top cm_mbist_tbus_stage
+proc
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u
