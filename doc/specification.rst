@@ -301,8 +301,8 @@ markers, fail flag and syndrome.
 Every failing read also produces a fail summary for the analyzer, formed as
 follows.
 
-* Main passes: the failing IOs that are not must-repair columns of the
-  analyzer; their count saturated at 3, and the two lowest of them.
+* Main passes: every failing IO; their count saturated at 3, and the two
+  lowest of them.
 * Spare passes on a row that holds a spare row (logical rows 0 and 1 in
   pass A, 2 and 3 in pass B): every failing IO, converted to its physical
   column; count and the two lowest columns, with the spare row index.
@@ -310,8 +310,10 @@ follows.
   columns; the positions are the spare columns W and W+1.
 * Verify passes: no summary.
 
-Must-repair marks are ignored in the spare passes, so a dead spare column
-behind a must-repair IO is still seen.
+The summary does not depend on the analyzer's state, so it is the same
+whatever the timing of the pipeline between comparator and analyzer. In the
+spare passes a dead spare column behind a must-repair IO is therefore still
+seen.
 
 7 Diagnosis path
 ================
@@ -401,9 +403,13 @@ passes, per memory, with rows as physical rows and columns as IOs. It
 assumes two good spare rows and two good spare columns. A new cell is a
 failing (row, IO) not already stored and not on a must-repair line.
 
-* A summary with three or more new failing IOs marks its row must-repair.
-* Otherwise, the new cells are added to the row and column counters before
-  anything is stored. A row whose count would exceed the spare columns not
+* A summary with three or more failing IOs marks its row must-repair. This
+  gives the same result as counting only new IOs, because a row that fails
+  on a must-repair column and on two other IOs, or on both must-repair
+  columns and one other IO, exceeds the spare columns left under the next
+  rule anyway.
+* Otherwise, cells on must-repair columns are dropped, and the new cells
+  are added to the row and column counters before anything is stored. A row whose count would exceed the spare columns not
   yet assigned becomes must-repair, and a column against the spare rows
   likewise. The rule is applied until nothing changes.
 * The cells of every must-repair line leave the store. More must-repair

@@ -35,6 +35,7 @@ package cm_mbist_pkg;
   localparam int unsigned INFLIGHT_W    = 4;
 
   localparam int unsigned CAM_DEPTH     = 16;
+  localparam int unsigned CAM_AW        = 4;
   localparam int unsigned FSTORE_DEPTH  = 8;
   localparam int unsigned SYM_W         = 8;
 
@@ -204,9 +205,10 @@ package cm_mbist_pkg;
     STEP_FAST_ROW = 1'b1
   } cm_step_e;
 
-  // Sequencer to address generator, one per cycle. first: first operation of
-  // the element (counter loads its start); adv: last operation at this address
-  // (counter steps after it); last_elem: last element with operations in the pass.
+  // Sequencer to address generator, one per cycle. rlast: reads of the element
+  // minus one; first: first operation of the element (counter loads its start);
+  // adv: last operation at this address (counter steps after it); last_elem:
+  // last element with operations in the pass.
   typedef struct packed {
     cm_op_kind_e       kind;
     logic              pol;
@@ -214,6 +216,7 @@ package cm_mbist_pkg;
     cm_run_e           run;
     logic [ELEM_W-1:0] elem;
     logic [RPOS_W-1:0] rpos;
+    logic [RPOS_W-1:0] rlast;
     cm_order_e         order;
     cm_step_e          step;
     logic              first;
@@ -229,6 +232,7 @@ package cm_mbist_pkg;
     cm_run_e           run;
     logic [ELEM_W-1:0] elem;
     logic [RPOS_W-1:0] rpos;
+    logic [RPOS_W-1:0] rlast;
     logic              elem_end;
     logic              pass_end;
     logic              spare_row;
@@ -298,6 +302,7 @@ package cm_mbist_pkg;
     logic [BKG_W-1:0]  pass;
     logic [ELEM_W-1:0] elem;
     logic [RPOS_W-1:0] rpos;
+    logic [RPOS_W-1:0] rlast;
     logic [ROW_W-1:0]  prow;
     logic [COL_W-1:0]  pcol;
     logic [DATA_W-1:0] syndrome;
@@ -327,12 +332,20 @@ package cm_mbist_pkg;
   } cm_bira_result_t;
 
   // ---------------------------------------------------------------------------
-  // Export stream
+  // Syndrome CAM to exporter
   // ---------------------------------------------------------------------------
+  // One closed entry, or with group_end set a token that ends the element's
+  // group (no entry attached)
   typedef struct packed {
-    logic       last;
-    logic       first;
-    logic [3:0] data;
-  } cm_exp_beat_t;
+    logic              group_end;
+    logic              partial;
+    logic [BKG_W-1:0]  pass;
+    logic [ELEM_W-1:0] elem;
+    logic [RPOS_W-1:0] rlast;
+    logic [ROW_W-1:0]  prow;
+    logic [COL_W-1:0]  pcol;
+    logic [MAX_OPS-1:0] mask;
+    logic [CAM_AW-1:0] entry;
+  } cm_cam_rec_t;
 
 endpackage
