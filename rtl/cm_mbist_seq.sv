@@ -462,10 +462,13 @@ module cm_mbist_seq
           state_d         = ST_SELECT;
         end
 
+        // The selection is released one cycle ahead of done, as at a normal
+        // end, so the collars are functional when done is seen.
         ST_ABORT: begin
           request_sent_d = 1'b0;
-          if (drain_ok) begin
-            sel_d     = '{test_en: 1'b0, mem_id: sel_q.mem_id, ovr: OVR_NONE};
+          if (drain_ok && sel_q.test_en) begin
+            sel_d = '{test_en: 1'b0, mem_id: sel_q.mem_id, ovr: OVR_NONE};
+          end else if (drain_ok) begin
             busy_d    = 1'b0;
             done_d    = 1'b1;
             go_d      = 1'b0;
@@ -509,7 +512,7 @@ module cm_mbist_seq
       start_pending_q <= 1'b0;
       abort_pending_q <= 1'b0;
       request_sent_q  <= 1'b0;
-      fuse_ready_q    <= 1'b0;
+      fuse_ready_q    <= 1'b1;
       fuse_value_q    <= '0;
       mem_q           <= '0;
       mem_cfg_q       <= '0;
@@ -566,7 +569,7 @@ module cm_mbist_seq
     case (state_q)
       ST_IDLE, ST_FUSE_SELECT, ST_FUSE_LOAD:  phase = PH_IDLE;
       ST_CHECK:                               phase = PH_CHECK;
-      ST_SELECT:                              phase = PH_SELECT;
+      ST_SELECT:                              phase = (todo_q == '0) ? PH_RELEASE : PH_SELECT;
       ST_RUN, ST_DRAIN:                       phase = run_phase(run_q);
       ST_ANALYZE:                             phase = PH_ANALYZE;
       ST_REPAIR, ST_REPAIR_GAP, ST_SIGNATURE: phase = PH_REPAIR;
@@ -578,7 +581,7 @@ module cm_mbist_seq
   always_comb begin
     status_o.err     = err_q;
     status_o.phase   = phase;
-    status_o.cur_mem = mem_q;
+    status_o.cur_mem = (state_q == ST_SELECT && todo_q != '0) ? next_mem : mem_q;
     status_o.aborted = aborted_q;
     status_o.go      = go_q;
     status_o.done    = done_q;

@@ -242,6 +242,10 @@ module cm_mbist_seq_prog
   logic        [  ELEM_W-1:0] elem_d;
   logic        [  RPOS_W-1:0] rpos_q;
   logic        [  RPOS_W-1:0] rpos_d;
+  logic        [  RPOS_W-1:0] rlast_q;
+  logic        [  RPOS_W-1:0] rlast_d;
+  logic                       first_addr_q;
+  logic                       first_addr_d;
   cm_order_e                  order_q;
   cm_order_e                  order_d;
   cm_step_e                   stepping_q;
@@ -282,6 +286,8 @@ module cm_mbist_seq_prog
     elem_ptr_d   = elem_ptr_q;
     elem_d       = elem_q;
     rpos_d       = rpos_q;
+    rlast_d      = rlast_q;
+    first_addr_d = first_addr_q;
     order_d      = order_q;
     stepping_d   = stepping_q;
     first_d      = first_q;
@@ -317,11 +323,13 @@ module cm_mbist_seq_prog
               order_d    = decode_word.arg[UC_ARG_DOWN] ? ORDER_DOWN : ORDER_UP;
               stepping_d = decode_word.arg[UC_ARG_FAST_ROW] ? STEP_FAST_ROW : STEP_FAST_COL;
               if (!decode_word.arg[UC_ARG_PAUSE]) begin
-                elem_ptr_d  = decode_ptr + UCODE_AW'(1'b1);
-                first_d     = 1'b1;
-                rpos_d      = '0;
-                last_elem_d = (decode_ptr == last_elem_ptr);
-                step_d      = EL_OPS;
+                elem_ptr_d   = decode_ptr + UCODE_AW'(1'b1);
+                first_d      = 1'b1;
+                first_addr_d = 1'b1;
+                rpos_d       = '0;
+                rlast_d      = '0;
+                last_elem_d  = (decode_ptr == last_elem_ptr);
+                step_d       = EL_OPS;
               end else if (pause_len_i == '0) begin
                 step_d = EL_DECODE;
               end else begin
@@ -340,6 +348,10 @@ module cm_mbist_seq_prog
         EL_OPS: begin
           if (issue) begin
             first_d = 1'b0;
+            if (!next_op && first_addr_q) begin
+              first_addr_d = 1'b0;
+              rlast_d      = rpos_q + RPOS_W'(op_read) - RPOS_W'(rpos_q != '0 || op_read);
+            end
             if (next_op) begin
               ptr_d  = ptr_q + UCODE_AW'(1'b1);
               rpos_d = rpos_q + RPOS_W'(op_read);
@@ -358,34 +370,41 @@ module cm_mbist_seq_prog
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q      <= EL_IDLE;
-      pass_q      <= '0;
-      ptr_q       <= '0;
-      elem_ptr_q  <= '0;
-      elem_q      <= '0;
-      rpos_q      <= '0;
-      order_q     <= ORDER_UP;
-      stepping_q  <= STEP_FAST_COL;
-      first_q     <= 1'b0;
-      last_elem_q <= 1'b0;
-      pause_q     <= '0;
+      step_q       <= EL_IDLE;
+      pass_q       <= '0;
+      ptr_q        <= '0;
+      elem_ptr_q   <= '0;
+      elem_q       <= '0;
+      rpos_q       <= '0;
+      rlast_q      <= '0;
+      first_addr_q <= 1'b0;
+      order_q      <= ORDER_UP;
+      stepping_q   <= STEP_FAST_COL;
+      first_q      <= 1'b0;
+      last_elem_q  <= 1'b0;
+      pause_q      <= '0;
     end else begin
-      step_q      <= step_d;
-      pass_q      <= pass_d;
-      ptr_q       <= ptr_d;
-      elem_ptr_q  <= elem_ptr_d;
-      elem_q      <= elem_d;
-      rpos_q      <= rpos_d;
-      order_q     <= order_d;
-      stepping_q  <= stepping_d;
-      first_q     <= first_d;
-      last_elem_q <= last_elem_d;
-      pause_q     <= pause_d;
+      step_q       <= step_d;
+      pass_q       <= pass_d;
+      ptr_q        <= ptr_d;
+      elem_ptr_q   <= elem_ptr_d;
+      elem_q       <= elem_d;
+      rpos_q       <= rpos_d;
+      rlast_q      <= rlast_d;
+      first_addr_q <= first_addr_d;
+      order_q      <= order_d;
+      stepping_q   <= stepping_d;
+      first_q      <= first_d;
+      last_elem_q  <= last_elem_d;
+      pause_q      <= pause_d;
     end
   end
 
   // The address generator's last flag follows only the registered fields and
-  // first, so it never loops back through the operation kind.
+  // first, so it never loops back through the operation kind. The read count
+  // of an element is learnt at its first address, so rlast is exact from the
+  // second address on; the CAM cannot close an entry before that, because at
+  // most one entry of the element is open at its first address.
   always_comb begin
     op_o.kind      = issue ? (op_read ? OP_READ : OP_WRITE) : OP_NONE;
     op_o.pol       = word.arg[UC_ARG_POL];
@@ -393,6 +412,7 @@ module cm_mbist_seq_prog
     op_o.run       = run_i;
     op_o.elem      = elem_q;
     op_o.rpos      = rpos_q;
+    op_o.rlast     = first_addr_q ? rpos_q : rlast_q;
     op_o.order     = order_q;
     op_o.step      = stepping_q;
     op_o.first     = issue && first_q;
