@@ -232,7 +232,9 @@ The signature ``cm_signature_t`` (55 bits) is listed below.
 
 The APB4 port is 32 bits wide. Every access takes exactly one wait state:
 PREADY is low in the first cycle of the access phase and high in the
-second. Read data is taken in the first cycle of the access phase. Write
+second. Read data is taken, and a write takes effect, at the clock edge
+that ends the first cycle of the access phase. Address bits 1:0 are
+ignored. Write
 strobes apply per byte. An access ends with PSLVERR, and changes nothing,
 when it meets one of the cases below.
 
