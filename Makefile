@@ -11,6 +11,9 @@ JOBS       ?= $(shell nproc)
 # Shipped builds: file list and top module
 BUILDS          := cm_mbist_top cm_mbist_collar cm_mbist_tbus_stage
 LINT_WAIVERS    := rtl/cm_lint_waivers.vlt
+# The package is shared by every build, and each build uses a subset of it
+SLANG_WAIVERS   := -Wno-unused-package-parameter -Wno-unused-package-subroutine \
+                   -Wno-unused-package-typedef
 
 .PHONY: all lint elab test mutants synth clean $(addprefix lint-,$(BUILDS))
 
@@ -24,7 +27,7 @@ lint: $(addprefix lint-,$(BUILDS))
 define LINT_RULE
 lint-$(1):
 	$(VERILATOR) --lint-only -Wall -Wpedantic $(LINT_WAIVERS) -F rtl/$(1).f --top-module $(1)
-	$(SLANG) --quiet -Weverything -F rtl/$(1).f --top $(1)
+	$(SLANG) --quiet -Weverything $(SLANG_WAIVERS) -F rtl/$(1).f --top $(1)
 endef
 $(foreach build,$(BUILDS),$(eval $(call LINT_RULE,$(build))))
 

@@ -165,7 +165,9 @@ comparator. Their number is at most F = D + 3, which is also their number in
 a long run of reads. The credit is high while the entries of the CAM in use
 plus the reads in flight are fewer than 16, and the summaries queued at the
 analyzer plus the reads in flight are fewer than 12, so a fault-free run is
-never held. Holding a read holds every later operation.
+never held. While failing reads wait in the analyzer's queue or the CAM is
+close to full, reads can be held, and the idle time this adds is not
+bounded by the rules above. Holding a read holds every later operation.
 
 A memory that fails its main passes with repair enabled takes at most
 3B(10N + 24) + B(40 x 2^C + 24) cycles of passes, plus 512 cycles of
@@ -436,29 +438,51 @@ as position W or W+1.
 --------------
 
 After the spare passes, the must-repair rule runs again over the store with
-the spares that are not bad. The allocation then tries candidates in a fixed
-order until one succeeds. A candidate is a row permutation, a column
-permutation and a kind order, enumerated as nested loops in that order.
+the spares that are not bad. Store order is slot order: a new cell takes the
+lowest free of the 8 slots (of two new cells of one summary, the lower IO
+first), and a cell that leaves the store frees its slot.
 
-* Row permutation: (0, 1) then (1, 0) when both spare rows are good, the
-  one good spare row alone, or none.
-* Column permutation: likewise for the spare columns.
-* Kind order: every distinct order of the row and column spares left after
-  the must-repair lines, in the order RRCC, RCRC, RCCR, CRRC, CRCR, CCRR
-  restricted to the counts left (at most 6).
+Candidates are tried until one succeeds, in three nested loops, outermost
+first.
 
-Must-repair rows take the spare rows in permutation order, lowest row
-first, and must-repair columns likewise. The stored cells are then walked in
-store order, and every cell not yet covered takes the next spare of the
-kind order, as a row spare for its row or a column spare for its IO. The
-candidate fails when a cell finds no spare left.
+1. Kind sequence: every order of the row and column spares left after the
+   must-repair lines, as RRCC, RCRC, RCCR, CRRC, CRCR, CCRR restricted to
+   the counts left.
+2. Row order: (0, 1), then (1, 0) when both spare rows are good and at most
+   one row is must-repair; otherwise the good spare rows.
+3. Column order: likewise for the spare columns.
 
-A used spare brings its failing positions as conditions. A spare row on row
-R with position c < W needs IO c repaired by a column spare. A position W or
-W+1 needs spare column 0 or 1 unused. A spare column with position r needs a
-spare row on row r. Conditions are checked after the walk, and a candidate
-that breaks one fails. The first candidate that covers every cell and meets
-every condition gives the repair.
+In each candidate the steps below are taken.
+
+* Two must-repair rows take spare rows 0 and 1, the lower row on spare row
+  0, and one takes the first spare row of the row order. Must-repair columns
+  likewise.
+* The walk then takes, one per step, the first pending item of this list:
+  store slots 0 to 7, then the positions of spare row 0, spare row 1, spare
+  column 0 and spare column 1, each in recording order (first failure first,
+  the lower position first within one summary). A position is pending once
+  its spare is used.
+* A cell is covered by a used spare row on its row or a used spare column on
+  its IO, a spare-row position c < W by a used spare column on IO c, and a
+  spare-column position r by a used spare row on row r. Positions W and W+1
+  are passed over.
+* An uncovered item takes the next kind of the sequence and the first unused
+  spare of that kind in the order: a spare row on the cell's row or row r,
+  or a spare column on the cell's IO or IO c. The candidate fails when no
+  kind is left, a spare-row position gets a row, or a spare-column position
+  gets a column.
+* With nothing pending, the candidate fails if a used spare row has position
+  W and spare column 0 is used, or W+1 and spare column 1 is used. Otherwise
+  it succeeds and its spares give the repair.
+
+Spares left over stay unused. When no candidate succeeds, the memory is
+unrepairable. The analysis takes at most 512 cycles.
+
+The analyzer's result gives, for each spare row k, whether it is used and
+the physical row it replaces, for each spare column k, whether it is used
+and the IO the walk gave it, and the bad spares (bit 0 spare row 0, bit 1
+spare row 1, bit 2 spare column 0, bit 3 spare column 1, set when the
+record overflowed).
 
 8.4 Repair value and signature
 ------------------------------

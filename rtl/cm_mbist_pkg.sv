@@ -63,8 +63,6 @@ package cm_mbist_pkg;
 
   typedef cm_mem_cfg_t [NUM_MEMS-1:0] cm_mem_table_t;
 
-  localparam cm_mem_cfg_t MEM_ABSENT = '0;
-
   function automatic cm_mem_cfg_t mem_entry(int unsigned addr_bits, int unsigned col_bits,
                                             int unsigned width, int unsigned latency,
                                             int unsigned stages, bit row_swap,
@@ -80,11 +78,6 @@ package cm_mbist_pkg;
     e.row_xor   = ROW_W'(row_xor);
     e.col_xor   = COL_W'(col_xor);
     return e;
-  endfunction
-
-  // Round trip of a read from the test bus master input to its return register
-  function automatic int unsigned round_trip(cm_mem_cfg_t e);
-    return int'(e.latency) + 2 + int'(e.stages);
   endfunction
 
   // log2(W)+1 backgrounds, log2 rounded up

@@ -148,6 +148,22 @@ module cm_mbist_seq_prog
   logic [   ERR_W-1:0] fault;
   logic                end_found;
 
+  // Read count of every element, one slot per pair of words (an element with
+  // operations takes at least two), so the count is known at its first
+  // operation. The ROM's elements hold at most one read each.
+  localparam int unsigned SLOTS = UCODE_DEPTH / 2;
+
+  logic [   SLOTS-1:0][RPOS_W-1:0] rlast_table_q;
+  logic [  RCNT_W-1:0]             reads_q;
+  logic [  RCNT_W-1:0]             reads_d;
+  logic [UCODE_AW-1:0]             scan_elem_q;
+  logic [UCODE_AW-1:0]             scan_elem_d;
+  logic                            table_we;
+  logic [  RPOS_W-1:0]             table_value;
+  logic [  RPOS_W-1:0]             decode_rlast;
+
+  assign table_value = (reads_q == '0) ? '0 : RPOS_W'(reads_q - RCNT_W'(1'b1));
+
   always_comb begin
     in_elem_d       = in_elem_q;
     in_pause_d      = in_pause_q;
@@ -155,16 +171,23 @@ module cm_mbist_seq_prog
     last_elem_ptr_d = last_elem_ptr_q;
     fault           = '0;
     end_found       = 1'b0;
+    reads_d         = reads_q;
+    scan_elem_d     = scan_elem_q;
+    table_we        = 1'b0;
 
     unique case (word.code)
       UC_END: begin
         end_found = 1'b1;
+        table_we  = in_elem_q;
         if (in_elem_q && op_count_q == '0) begin
           fault[ERR_EMPTY_ELEM] = 1'b1;
         end
       end
 
       UC_ELEM: begin
+        table_we    = in_elem_q;
+        scan_elem_d = scan_ptr_q;
+        reads_d     = '0;
         if (in_elem_q && op_count_q == '0) begin
           fault[ERR_EMPTY_ELEM] = 1'b1;
         end
@@ -185,6 +208,7 @@ module cm_mbist_seq_prog
           fault[ERR_LONG_ELEM] = 1'b1;
         end else begin
           op_count_d = op_count_q + RCNT_W'(1'b1);
+          reads_d    = reads_q + RCNT_W'(word.code == UC_READ);
         end
       end
     endcase
@@ -204,11 +228,19 @@ module cm_mbist_seq_prog
       in_pause_q      <= 1'b0;
       op_count_q      <= '0;
       last_elem_ptr_q <= '0;
+      reads_q         <= '0;
+      scan_elem_q     <= '0;
+      rlast_table_q   <= '0;
     end else if (!check_run_i || check_done_o) begin
-      scan_ptr_q <= '0;
-      in_elem_q  <= 1'b0;
-      in_pause_q <= 1'b0;
-      op_count_q <= '0;
+      if (check_run_i && table_we) begin
+        rlast_table_q[scan_elem_q[UCODE_AW-1:1]] <= table_value;
+      end
+      reads_q     <= '0;
+      scan_elem_q <= '0;
+      scan_ptr_q  <= '0;
+      in_elem_q   <= 1'b0;
+      in_pause_q  <= 1'b0;
+      op_count_q  <= '0;
       if (check_run_i) begin
         last_elem_ptr_q <= last_elem_ptr_d;
       end
@@ -218,8 +250,14 @@ module cm_mbist_seq_prog
       in_pause_q      <= in_pause_d;
       op_count_q      <= op_count_d;
       last_elem_ptr_q <= last_elem_ptr_d;
+      reads_q         <= reads_d;
+      scan_elem_q     <= scan_elem_d;
+      if (table_we) begin
+        rlast_table_q[scan_elem_q[UCODE_AW-1:1]] <= table_value;
+      end
     end
   end
+
 
   // ===========================================================================
   // Element stepping
@@ -244,8 +282,6 @@ module cm_mbist_seq_prog
   logic        [  RPOS_W-1:0] rpos_d;
   logic        [  RPOS_W-1:0] rlast_q;
   logic        [  RPOS_W-1:0] rlast_d;
-  logic                       first_addr_q;
-  logic                       first_addr_d;
   cm_order_e                  order_q;
   cm_order_e                  order_d;
   cm_step_e                   stepping_q;
@@ -274,6 +310,7 @@ module cm_mbist_seq_prog
   assign phase_end   = (word.code == UC_END) && (pass_q == last_pass_i);
   assign decode_word = pass_wrap ? first_word : word;
   assign decode_ptr  = pass_wrap ? '0 : ptr_q;
+  assign decode_rlast = (alg_i == ALG_ROM) ? '0 : rlast_table_q[decode_ptr[UCODE_AW-1:1]];
   assign elem_base   = pass_wrap ? '1 : elem_q;
 
   assign op_read     = (word.code == UC_READ);
@@ -287,7 +324,6 @@ module cm_mbist_seq_prog
     elem_d       = elem_q;
     rpos_d       = rpos_q;
     rlast_d      = rlast_q;
-    first_addr_d = first_addr_q;
     order_d      = order_q;
     stepping_d   = stepping_q;
     first_d      = first_q;
@@ -323,13 +359,12 @@ module cm_mbist_seq_prog
               order_d    = decode_word.arg[UC_ARG_DOWN] ? ORDER_DOWN : ORDER_UP;
               stepping_d = decode_word.arg[UC_ARG_FAST_ROW] ? STEP_FAST_ROW : STEP_FAST_COL;
               if (!decode_word.arg[UC_ARG_PAUSE]) begin
-                elem_ptr_d   = decode_ptr + UCODE_AW'(1'b1);
-                first_d      = 1'b1;
-                first_addr_d = 1'b1;
-                rpos_d       = '0;
-                rlast_d      = '0;
-                last_elem_d  = (decode_ptr == last_elem_ptr);
-                step_d       = EL_OPS;
+                elem_ptr_d  = decode_ptr + UCODE_AW'(1'b1);
+                first_d     = 1'b1;
+                rpos_d      = '0;
+                rlast_d     = decode_rlast;
+                last_elem_d = (decode_ptr == last_elem_ptr);
+                step_d      = EL_OPS;
               end else if (pause_len_i == '0) begin
                 step_d = EL_DECODE;
               end else begin
@@ -348,10 +383,6 @@ module cm_mbist_seq_prog
         EL_OPS: begin
           if (issue) begin
             first_d = 1'b0;
-            if (!next_op && first_addr_q) begin
-              first_addr_d = 1'b0;
-              rlast_d      = rpos_q + RPOS_W'(op_read) - RPOS_W'(rpos_q != '0 || op_read);
-            end
             if (next_op) begin
               ptr_d  = ptr_q + UCODE_AW'(1'b1);
               rpos_d = rpos_q + RPOS_W'(op_read);
@@ -370,41 +401,36 @@ module cm_mbist_seq_prog
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q       <= EL_IDLE;
-      pass_q       <= '0;
-      ptr_q        <= '0;
-      elem_ptr_q   <= '0;
-      elem_q       <= '0;
-      rpos_q       <= '0;
-      rlast_q      <= '0;
-      first_addr_q <= 1'b0;
-      order_q      <= ORDER_UP;
-      stepping_q   <= STEP_FAST_COL;
-      first_q      <= 1'b0;
-      last_elem_q  <= 1'b0;
-      pause_q      <= '0;
+      step_q      <= EL_IDLE;
+      pass_q      <= '0;
+      ptr_q       <= '0;
+      elem_ptr_q  <= '0;
+      elem_q      <= '0;
+      rpos_q      <= '0;
+      rlast_q     <= '0;
+      order_q     <= ORDER_UP;
+      stepping_q  <= STEP_FAST_COL;
+      first_q     <= 1'b0;
+      last_elem_q <= 1'b0;
+      pause_q     <= '0;
     end else begin
-      step_q       <= step_d;
-      pass_q       <= pass_d;
-      ptr_q        <= ptr_d;
-      elem_ptr_q   <= elem_ptr_d;
-      elem_q       <= elem_d;
-      rpos_q       <= rpos_d;
-      rlast_q      <= rlast_d;
-      first_addr_q <= first_addr_d;
-      order_q      <= order_d;
-      stepping_q   <= stepping_d;
-      first_q      <= first_d;
-      last_elem_q  <= last_elem_d;
-      pause_q      <= pause_d;
+      step_q      <= step_d;
+      pass_q      <= pass_d;
+      ptr_q       <= ptr_d;
+      elem_ptr_q  <= elem_ptr_d;
+      elem_q      <= elem_d;
+      rpos_q      <= rpos_d;
+      rlast_q     <= rlast_d;
+      order_q     <= order_d;
+      stepping_q  <= stepping_d;
+      first_q     <= first_d;
+      last_elem_q <= last_elem_d;
+      pause_q     <= pause_d;
     end
   end
 
   // The address generator's last flag follows only the registered fields and
-  // first, so it never loops back through the operation kind. The read count
-  // of an element is learnt at its first address, so rlast is exact from the
-  // second address on; the CAM cannot close an entry before that, because at
-  // most one entry of the element is open at its first address.
+  // first, so it never loops back through the operation kind.
   always_comb begin
     op_o.kind      = issue ? (op_read ? OP_READ : OP_WRITE) : OP_NONE;
     op_o.pol       = word.arg[UC_ARG_POL];
@@ -412,7 +438,7 @@ module cm_mbist_seq_prog
     op_o.run       = run_i;
     op_o.elem      = elem_q;
     op_o.rpos      = rpos_q;
-    op_o.rlast     = first_addr_q ? rpos_q : rlast_q;
+    op_o.rlast     = rlast_q;
     op_o.order     = order_q;
     op_o.step      = stepping_q;
     op_o.first     = issue && first_q;

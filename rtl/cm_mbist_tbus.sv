@@ -72,6 +72,7 @@ module cm_mbist_tbus
         req_d.cmd  = CMD_WRITE;
         req_d.addr = addr_i;
       end
+      OP_NONE: ;
       default: ;
     endcase
 

@@ -30,7 +30,7 @@ module cm_rf_1r1w #(
   logic [WIDTH-1:0] entry_data[DEPTH];
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry
-    assign entry_we[i] = we_i && (waddr_i == AW'(i));
+    assign entry_we[i] = we_i && (waddr_i == AW'(unsigned'(i)));
 
     cm_clk_gate u_clk_gate (
         .clk_i    (clk_i),
