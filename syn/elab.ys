@@ -8,7 +8,7 @@ hierarchy -check -top cm_mbist_top
 proc
 opt_clean
 check -assert
-select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u cm_clk_gate/* %d
+select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u a:src=*cm_clk_gate.sv* %d
 design -reset
 
 # Collar
