@@ -1,0 +1,1021 @@
+// =============================================================================
+// cm_harness.cpp : clock, reset, bus models and monitors around the testbench
+// =============================================================================
+
+#include "cm_harness.h"
+
+#include <cstdio>
+#include <cstring>
+
+#include "Vcm_tb_top.h"
+#include "Vcm_tb_top__Dpi.h"
+#include "svdpi.h"
+#include "verilated.h"
+
+namespace cm {
+
+namespace {
+
+Harness* g_current = nullptr;
+
+constexpr unsigned kMaxPortMessages = 8;
+constexpr size_t kMacroLogCap = 2'000'000;
+constexpr uint64_t kReturnSettle = 16;
+
+// =============================================================================
+// Wide port helpers
+// =============================================================================
+template <class Wide>
+uint64_t get_field(const Wide& w, unsigned lsb, unsigned width) {
+  uint64_t v = 0;
+  for (unsigned i = 0; i < width; ++i) {
+    const unsigned b = lsb + i;
+    v |= uint64_t((w[b / 32] >> (b % 32)) & 1u) << i;
+  }
+  return v;
+}
+
+template <class Wide>
+void set_field(Wide& w, unsigned lsb, unsigned width, uint64_t v) {
+  for (unsigned i = 0; i < width; ++i) {
+    const unsigned b = lsb + i;
+    const uint32_t m = 1u << (b % 32);
+    if ((v >> i) & 1u)
+      w[b / 32] |= m;
+    else
+      w[b / 32] &= ~m;
+  }
+}
+
+template <class Wide>
+Word get_word(const Wide& w, unsigned lsb) {
+  Word out = zero_word();
+  for (unsigned k = 0; k < 8; ++k) {
+    const uint64_t part = (lsb % 32 == 0) ? uint64_t(w[lsb / 32 + k])
+                                          : get_field(w, lsb + k * 32, 32);
+    out[k / 2] |= part << (32 * (k % 2));
+  }
+  return out;
+}
+
+template <class Wide>
+void set_word(Wide& w, unsigned lsb, const Word& v) {
+  for (unsigned k = 0; k < 8; ++k) {
+    const uint32_t part = uint32_t(v[k / 2] >> (32 * (k % 2)));
+    if (lsb % 32 == 0)
+      w[lsb / 32 + k] = part;
+    else
+      set_field(w, lsb + k * 32, 32, part);
+  }
+}
+
+Word from_sv(const svBitVecVal* v) {
+  Word w = zero_word();
+  for (unsigned k = 0; k < 8; ++k) w[k / 2] |= uint64_t(v[k]) << (32 * (k % 2));
+  return w;
+}
+
+void to_sv(const Word& w, svBitVecVal* v) {
+  for (unsigned k = 0; k < 8; ++k) v[k] = uint32_t(w[k / 2] >> (32 * (k % 2)));
+}
+
+uint64_t fnv(const std::string& s) {
+  uint64_t h = 1469598103934665603ull;
+  for (char c : s) h = (h ^ uint8_t(c)) * 1099511628211ull;
+  return h;
+}
+
+std::string vformat(const char* fmt, va_list ap) {
+  char buf[1024];
+  std::vsnprintf(buf, sizeof buf, fmt, ap);
+  return buf;
+}
+
+}  // namespace
+
+Harness* current_harness() { return g_current; }
+
+std::vector<TestInfo>& test_registry() {
+  static std::vector<TestInfo> r;
+  return r;
+}
+
+// =============================================================================
+// Construction
+// =============================================================================
+Harness::Harness(unsigned table_sel, const std::string& test, uint64_t seed, uint64_t cycle_limit,
+                 int argc, char** argv)
+    : table_sel_(table_sel),
+      test_(test),
+      seed_(seed ^ fnv(test)),
+      cycle_limit_(cycle_limit),
+      rng_(seed ^ fnv(test) ^ 0x5eedull) {
+  ctx_ = std::make_unique<VerilatedContext>();
+  ctx_->commandArgs(argc, argv);
+  if (!ctx_->commandArgsPlusMatch("verilator+rand+reset+")[0]) ctx_->randReset(2);
+  ctx_->randSeed(int(ctx_->randSeed() + (seed_ & 0xffff)));
+  ctx_->fatalOnError(false);
+  // Assertions are switched on once the reset has settled the random state
+  ctx_->assertOn(false);
+  g_current = this;
+
+  macros_.resize(kNumMems);
+  macro_seed_.assign(kNumMems, 0);
+  collar_.resize(kNumMems);
+  func_.resize(kNumMems);
+  pending_collar_rst_.assign(kNumMems, -1);
+  pending_collar_rst_high_.assign(kNumMems, false);
+  for (unsigned id : present()) reseed_macro(id, seed_ * 1000003ull + id);
+
+  top_ = std::make_unique<Vcm_tb_top>(ctx_.get(), "top");
+  top_->clk_i          = 0;
+  top_->rst_ni         = 0;
+  top_->collar_rst_ni  = 0;
+  top_->psel_i         = 0;
+  top_->penable_i      = 0;
+  top_->start_i        = 0;
+  top_->fuse_valid_i   = 0;
+  top_->func_ce_i      = 0;
+  top_->sig_ready_i    = 1;
+  top_->exp_ready_i    = 1;
+  rst_in_              = false;
+  eval();
+  capture_sel();
+
+  if (table_entries_seen_ != kNumMems)
+    error("table check: %u of %u entries seen from the SystemVerilog top", table_entries_seen_,
+          kNumMems);
+  if (macro_inits_seen_ != present().size())
+    error("table check: %u macro shells for %zu present memories", macro_inits_seen_,
+          present().size());
+  const std::vector<unsigned> st = stages_from_placement(stage_after());
+  for (unsigned id : present())
+    if (st[id] != mem(id).stages)
+      error("table check: memory %u stages field %u, placement gives %u", id, mem(id).stages,
+            st[id]);
+
+  reset();
+}
+
+Harness::~Harness() {
+  if (top_) top_->final();
+  top_.reset();
+  if (g_current == this) g_current = nullptr;
+}
+
+const MemTable& Harness::table() const { return table_sel_ ? chip_table() : test_table(); }
+
+const std::vector<StageKind>& Harness::stage_after() const {
+  return table_sel_ ? chip_stage_after() : test_stage_after();
+}
+
+std::vector<unsigned> Harness::present() const {
+  std::vector<unsigned> v;
+  for (unsigned i = 0; i < kNumMems; ++i)
+    if (table()[i].present) v.push_back(i);
+  return v;
+}
+
+MacroModel& Harness::macro(unsigned id) {
+  if (id >= kNumMems || !macros_[id]) throw std::out_of_range("no macro at this memory ID");
+  return *macros_[id];
+}
+
+void Harness::reseed_macro(unsigned id, uint64_t seed) {
+  Repair keep;
+  if (macros_.at(id)) keep = macros_[id]->repair();
+  macros_[id] = std::make_unique<MacroModel>(mem(id), seed);
+  macros_[id]->set_repair(keep);
+  macro_seed_[id] = seed;
+}
+
+// =============================================================================
+// Checks
+// =============================================================================
+bool Harness::check(bool cond, const char* fmt, ...) {
+  ++checks_;
+  if (cond) return true;
+  va_list ap;
+  va_start(ap, fmt);
+  const std::string s = vformat(fmt, ap);
+  va_end(ap);
+  ++errors_;
+  char pre[48];
+  std::snprintf(pre, sizeof pre, "[%llu] ", (unsigned long long)cycle_);
+  messages_.push_back(pre + s);
+  if (verbose) std::printf("  ERROR %s%s\n", pre, s.c_str());
+  return false;
+}
+
+void Harness::error(const char* fmt, ...) {
+  va_list ap;
+  va_start(ap, fmt);
+  const std::string s = vformat(fmt, ap);
+  va_end(ap);
+  check(false, "%s", s.c_str());
+}
+
+void Harness::note(const char* fmt, ...) {
+  va_list ap;
+  va_start(ap, fmt);
+  const std::string s = vformat(fmt, ap);
+  va_end(ap);
+  if (verbose) std::printf("  note [%llu] %s\n", (unsigned long long)cycle_, s.c_str());
+}
+
+bool Harness::expect_eq(uint64_t seen, uint64_t expected, const char* what) {
+  return check(seen == expected, "%s: seen 0x%llx, expected 0x%llx", what,
+               (unsigned long long)seen, (unsigned long long)expected);
+}
+
+void Harness::check_sim_errors() {
+  if (!ctx_->gotError()) return;
+  ctx_->gotError(false);
+  ctx_->gotFinish(false);
+  // Assertions fire on the random initial state until the reset has settled
+  if (!checks_on_) return;
+  error("simulation reported an error (assertion or $error, printed above)");
+}
+
+// =============================================================================
+// Clock
+// =============================================================================
+void Harness::eval() {
+  ctx_->timeInc(1);
+  top_->eval();
+}
+
+void Harness::cycle(unsigned n) {
+  for (unsigned i = 0; i < n; ++i) {
+    low_phase();
+    sample_phase();
+    rising_edge();
+    high_phase();
+    falling_edge();
+  }
+}
+
+bool Harness::wait_until(const std::function<bool()>& cond, uint64_t max_cycles) {
+  for (uint64_t i = 0; i < max_cycles; ++i) {
+    if (cond()) return true;
+    cycle();
+  }
+  return cond();
+}
+
+void Harness::low_phase() {
+  // Resets
+  if (pending_rst_ >= 0 && !pending_rst_high_) {
+    const bool v = pending_rst_ != 0;
+    if (rst_in_ && !v) ret_dontcare_until_ = cycle_ + kReturnSettle;
+    rst_in_       = v;
+    top_->rst_ni  = v;
+    pending_rst_  = -1;
+  }
+  for (unsigned id = 0; id < kNumMems; ++id) {
+    if (pending_collar_rst_[id] < 0 || pending_collar_rst_high_[id]) continue;
+    const uint32_t m = 1u << id;
+    collar_rst_ = pending_collar_rst_[id] ? (collar_rst_ | m) : (collar_rst_ & ~m);
+    pending_collar_rst_[id] = -1;
+    ret_dontcare_until_ = cycle_ + kReturnSettle;
+  }
+  top_->collar_rst_ni = collar_rst_;
+
+  // Pins and bus models
+  top_->start_i = start_pin_;
+  apb_drive();
+
+  if (!fuse_queue_.empty()) {
+    const FuseTxn& f    = fuse_txn_[fuse_queue_.front()];
+    top_->fuse_valid_i  = 1;
+    top_->fuse_mem_i    = f.mem;
+    top_->fuse_repair_i = f.repair.pack();
+  } else {
+    top_->fuse_valid_i  = 0;
+    top_->fuse_mem_i    = rng_.below(32);
+    top_->fuse_repair_i = rng_.next() & ((uint64_t{1} << kRepairW) - 1);
+  }
+
+  // Functional ports: idle ones carry random address and data
+  uint32_t ce = 0;
+  uint32_t we = 0;
+  for (unsigned id = 0; id < kNumMems; ++id) {
+    FuncDrive& f = func_[id];
+    if (!f.active && mem(id).present && ((traffic_mask_ >> id) & 1u) && rng_.below(100) < traffic_pct_) {
+      f.active = true;
+      f.we     = rng_.chance(50);
+      f.addr   = rng_.below(mem(id).words());
+      f.data   = rng_.word(mem(id).width);
+    }
+    const bool active = f.active && mem(id).present;
+    const uint32_t addr = active ? f.addr : rng_.below(1u << kAddrW);
+    const Word data     = active ? f.data : rng_.word(kMaxWidth);
+    if (active) ce |= 1u << id;
+    if (active ? f.we : rng_.chance(50)) we |= 1u << id;
+    set_field(top_->func_addr_i, id * kAddrW, kAddrW, addr);
+    set_word(top_->func_wdata_i, id * kMaxWidth, data);
+    f.active = false;
+  }
+  top_->func_ce_i = ce;
+  top_->func_we_i = we;
+
+  top_->sig_ready_i = rng_.below(100) < sig_ready_pct_;
+  top_->exp_ready_i = rng_.below(100) < exp_ready_pct_;
+
+  eval();
+  check_sel_stable("between edges, clock low");
+  check_sim_errors();
+}
+
+void Harness::sample_phase() {
+  const bool in_reset = !rst_in_ || !rst_s2_;
+
+  // Ports closed during the controller reset
+  if (checks_on_ && in_reset) {
+    if (top_->pready_o) check(false, "PREADY high during the controller reset");
+    if (top_->fuse_ready_o) check(false, "fuse ready high during the controller reset");
+    if (top_->exp_valid_o) check(false, "export valid high during the controller reset");
+    if (top_->sig_valid_o) check(false, "signature valid high during the controller reset");
+  }
+
+  apb_sample();
+
+  // Fuse port
+  if (top_->fuse_valid_i && top_->fuse_ready_o && !fuse_queue_.empty()) {
+    FuseTxn& f      = fuse_txn_[fuse_queue_.front()];
+    f.done          = true;
+    f.accept_cycle  = cycle_;
+    fuse_queue_.pop_front();
+  }
+
+  // Sinks, with the hold rule of valid and payload outside the reset
+  const uint64_t sig_value = top_->sig_o & ((uint64_t{1} << 55) - 1);
+  const unsigned exp_value = (top_->exp_data_o & 0xfu) | (unsigned(top_->exp_first_o) << 4) |
+                             (unsigned(top_->exp_last_o) << 5);
+  if (!in_reset) {
+    if (sig_waiting_ && !top_->sig_valid_o) ++sig_withdrawals_;
+    if (sig_waiting_ && top_->sig_valid_o && sig_value != sig_waiting_value_) ++sig_changes_;
+    if (exp_waiting_ && !top_->exp_valid_o) ++exp_withdrawals_;
+    if (exp_waiting_ && top_->exp_valid_o && exp_value != exp_waiting_value_) ++exp_changes_;
+  }
+  sig_waiting_ = top_->sig_valid_o && !top_->sig_ready_i && !in_reset;
+  exp_waiting_ = top_->exp_valid_o && !top_->exp_ready_i && !in_reset;
+  sig_waiting_value_ = sig_value;
+  exp_waiting_value_ = exp_value;
+  if (top_->sig_valid_o) {
+    ++sig_valid_cycles_;
+    if (top_->sig_ready_i) {
+      ++sig_transfers_;
+      sig_log_.push_back(SigTransfer{cycle_, sig_value});
+    }
+  }
+  if (top_->exp_valid_o) {
+    ++exp_valid_cycles_;
+    if (top_->exp_ready_i) {
+      ++exp_transfers_;
+      exp_beats_.push_back(ExpBeat{cycle_, top_->exp_data_o & 0xfu, bool(top_->exp_first_o),
+                                   bool(top_->exp_last_o)});
+    }
+  }
+
+  // A run ends after its release, so done never shows with a memory in test
+  if (checks_on_ && top_->done_o && ((top_->tbus_sel_o >> 7) & 1u) && done_sel_errors_ < 1) {
+    ++done_sel_errors_;
+    error("done high while the selection still has test enable (0x%02x)",
+          unsigned(top_->tbus_sel_o));
+  }
+
+  // Run events
+  if (checks_on_) {
+    if (top_->done_o && !done_seen_) ++done_rises_;
+    const bool ten = (top_->tbus_sel_o >> 7) & 1u;
+    if (ten && !test_en_seen_) ++test_selects_;
+    test_en_seen_ = ten;
+  }
+  done_seen_ = top_->done_o;
+  if (on_sample) on_sample(*this);
+
+  // Controller-side bus log
+  const unsigned cmd = unsigned(get_field(top_->tbus_req_o, 270, 2));
+  if (cmd != 0) {
+    BusOp op;
+    op.cycle = cycle_;
+    op.where = -1;
+    op.sel   = Sel::from_bits(top_->tbus_sel_o);
+    op.cmd   = Cmd(cmd);
+    op.addr  = uint32_t(get_field(top_->tbus_req_o, 256, kAddrW));
+    op.data  = get_word(top_->tbus_req_o, 0);
+    bus_log_.push_back(op);
+  }
+
+  // Return channel: the OR of the reads due in this cycle, zero otherwise
+  Word expected = zero_word();
+  for (size_t i = 0; i < pending_ret_.size();) {
+    if (pending_ret_[i].cycle == cycle_) {
+      expected = or_word(expected, pending_ret_[i].data);
+      pending_ret_[i] = pending_ret_.back();
+      pending_ret_.pop_back();
+    } else if (pending_ret_[i].cycle < cycle_) {
+      pending_ret_[i] = pending_ret_.back();
+      pending_ret_.pop_back();
+    } else {
+      ++i;
+    }
+  }
+  if (checks_on_ && cycle_ >= ret_dontcare_until_) {
+    const Word seen = get_word(top_->tbus_rdata_o, 0);
+    ++return_checks_;
+    if (seen != expected && port_errors_ < kMaxPortMessages) {
+      ++port_errors_;
+      error("return channel: seen %s, expected %s", to_hex(seen, 64).c_str(),
+            to_hex(expected, 64).c_str());
+    }
+  }
+}
+
+void Harness::rising_edge() {
+  top_->clk_i = 1;
+  eval();
+  rst_s2_ = rst_s1_;
+  rst_s1_ = rst_in_;
+  ++cycle_;
+  capture_sel();
+  check_sim_errors();
+  if (cycle_ >= cycle_limit_) {
+    char buf[96];
+    std::snprintf(buf, sizeof buf, "watchdog: cycle limit %llu reached",
+                  (unsigned long long)cycle_limit_);
+    throw Watchdog(buf);
+  }
+}
+
+void Harness::high_phase() {
+  bool changed = false;
+  if (pending_rst_ >= 0 && pending_rst_high_) {
+    const bool v = pending_rst_ != 0;
+    if (rst_in_ && !v) ret_dontcare_until_ = cycle_ + kReturnSettle;
+    rst_in_       = v;
+    top_->rst_ni  = v;
+    pending_rst_  = -1;
+    changed       = true;
+  }
+  for (unsigned id = 0; id < kNumMems; ++id) {
+    if (pending_collar_rst_[id] < 0 || !pending_collar_rst_high_[id]) continue;
+    const uint32_t m = 1u << id;
+    collar_rst_ = pending_collar_rst_[id] ? (collar_rst_ | m) : (collar_rst_ & ~m);
+    pending_collar_rst_[id] = -1;
+    ret_dontcare_until_ = cycle_ + kReturnSettle;
+    changed = true;
+  }
+  if (!changed) return;
+  top_->collar_rst_ni = collar_rst_;
+  eval();
+  check_sel_stable("between edges, clock high");
+}
+
+void Harness::falling_edge() {
+  top_->clk_i = 0;
+  eval();
+  check_sel_stable("at the falling edge");
+}
+
+// =============================================================================
+// Selection monitor
+// =============================================================================
+void Harness::capture_sel() {
+  sel_seen_ = top_->tbus_sel_o;
+  seg_sel_seen_.resize(kNumMems);
+  seg_cmd_seen_.resize(kNumMems);
+  for (unsigned i = 0; i < kNumMems; ++i) {
+    seg_sel_seen_[i] = uint8_t(get_field(top_->seg_sel_o, i * 8, 8));
+    seg_cmd_seen_[i] = uint8_t((top_->seg_cmd_o >> (2 * i)) & 3u);
+  }
+}
+
+void Harness::check_sel_stable(const char* where) {
+  if (!checks_on_) return;
+  ++sel_checks_;
+  if (top_->tbus_sel_o != sel_seen_ && port_errors_ < kMaxPortMessages) {
+    ++port_errors_;
+    error("controller selection changed %s: 0x%02x -> 0x%02x", where, sel_seen_,
+          unsigned(top_->tbus_sel_o));
+  }
+  for (unsigned i = 0; i < kNumMems; ++i) {
+    if (!mem(i).present) continue;
+    const unsigned s = unsigned(get_field(top_->seg_sel_o, i * 8, 8));
+    const unsigned c = unsigned((top_->seg_cmd_o >> (2 * i)) & 3u);
+    if ((s != seg_sel_seen_[i] || c != seg_cmd_seen_[i]) && port_errors_ < kMaxPortMessages) {
+      ++port_errors_;
+      error("collar %u selection or command changed %s: sel 0x%02x -> 0x%02x, cmd %u -> %u", i,
+            where, seg_sel_seen_[i], s, seg_cmd_seen_[i], c);
+    }
+  }
+}
+
+Sel Harness::bus_sel() const { return Sel::from_bits(top_->tbus_sel_o); }
+
+void Harness::clear_logs() {
+  bus_log_.clear();
+  collar_log_.clear();
+  macro_log_.clear();
+}
+
+// =============================================================================
+// Resets
+// =============================================================================
+void Harness::set_rst(bool rst_n, bool high_phase) {
+  pending_rst_      = rst_n ? 1 : 0;
+  pending_rst_high_ = high_phase;
+}
+
+void Harness::set_collar_rst(unsigned id, bool rst_n, bool high_phase) {
+  pending_collar_rst_.at(id)      = rst_n ? 1 : 0;
+  pending_collar_rst_high_.at(id) = high_phase;
+}
+
+void Harness::reset(unsigned low_cycles) {
+  set_rst(false);
+  for (unsigned id = 0; id < kNumMems; ++id) set_collar_rst(id, false);
+  apb_cancel();
+  fuse_cancel();
+  cycle(3);
+  checks_on_ = true;
+  ctx_->assertOn(true);
+  if (low_cycles > 3) cycle(low_cycles - 3);
+  set_rst(true);
+  for (unsigned id = 0; id < kNumMems; ++id) set_collar_rst(id, true);
+  cycle(3);
+}
+
+// =============================================================================
+// APB master
+// =============================================================================
+unsigned Harness::apb_post(bool write, uint32_t addr, uint32_t data, unsigned strb) {
+  ApbResult r;
+  r.write = write;
+  r.addr  = addr;
+  r.wdata = data;
+  r.strb  = strb;
+  apb_txn_.push_back(r);
+  apb_queue_.push_back(unsigned(apb_txn_.size() - 1));
+  return unsigned(apb_txn_.size() - 1);
+}
+
+bool Harness::apb_idle() const { return apb_queue_.empty() && apb_state_ == ApbState::IDLE; }
+
+void Harness::apb_cancel() {
+  apb_queue_.clear();
+  apb_state_    = ApbState::IDLE;
+  apb_cur_      = -1;
+  apb_gap_left_ = 0;
+}
+
+void Harness::apb_drive() {
+  switch (apb_state_) {
+    case ApbState::IDLE:
+      if (apb_gap_left_ > 0) {
+        --apb_gap_left_;
+      } else if (!apb_queue_.empty()) {
+        apb_cur_ = int(apb_queue_.front());
+        apb_queue_.pop_front();
+        apb_state_ = ApbState::SETUP;
+        apb_txn_[size_t(apb_cur_)].setup_cycle = cycle_;
+        apb_reset_seen_ = !rst_in_ || !rst_s2_;
+        apb_prot_  = rng_.below(8);
+        apb_noise_ = uint32_t(rng_.next());
+      }
+      break;
+    case ApbState::SETUP:
+      apb_state_ = ApbState::ACCESS;
+      apb_txn_[size_t(apb_cur_)].access_cycles = 1;
+      break;
+    case ApbState::ACCESS:
+      ++apb_txn_[size_t(apb_cur_)].access_cycles;
+      break;
+  }
+
+  if (apb_state_ == ApbState::IDLE) {
+    top_->pprot_i   = rng_.below(8);
+    top_->psel_i    = 0;
+    top_->penable_i = 0;
+    top_->pwrite_i  = rng_.below(2);
+    top_->paddr_i   = rng_.below(1u << 12);
+    top_->pwdata_i  = uint32_t(rng_.next());
+    top_->pstrb_i   = rng_.below(16);
+    return;
+  }
+  const ApbResult& t = apb_txn_[size_t(apb_cur_)];
+  top_->pprot_i   = apb_prot_;
+  top_->psel_i    = 1;
+  top_->penable_i = apb_state_ == ApbState::ACCESS;
+  top_->pwrite_i  = t.write;
+  top_->paddr_i   = t.addr & 0xfff;
+  top_->pwdata_i  = t.write ? t.wdata : apb_noise_;
+  top_->pstrb_i   = t.write ? (t.strb & 0xf) : 0;
+}
+
+void Harness::apb_sample() {
+  if (apb_state_ != ApbState::ACCESS) return;
+  ApbResult& t = apb_txn_[size_t(apb_cur_)];
+  if (!rst_in_ || !rst_s2_) apb_reset_seen_ = true;
+  if (top_->pready_o) {
+    if (!apb_reset_seen_ && t.access_cycles != 2) {
+      ++apb_bad_waits_;
+      error("APB %s 0x%03x completed after %u access cycles, expected 2",
+            t.write ? "write" : "read", t.addr, t.access_cycles);
+    }
+    t.done      = true;
+    t.rdata     = top_->prdata_o;
+    t.err       = top_->pslverr_o;
+    t.end_cycle = cycle_;
+    apb_state_  = ApbState::IDLE;
+    apb_cur_    = -1;
+    apb_gap_left_ = gap_lo_ + rng_.below(gap_hi_ - gap_lo_ + 1);
+    return;
+  }
+  if (!apb_reset_seen_ && t.access_cycles == 2) {
+    ++apb_bad_waits_;
+    error("APB %s 0x%03x: PREADY low in the second access cycle", t.write ? "write" : "read",
+          t.addr);
+  }
+}
+
+ApbResult Harness::apb_read(uint32_t addr) {
+  const unsigned id = apb_post(false, addr);
+  while (!apb_txn_[id].done) cycle();
+  return apb_txn_[id];
+}
+
+ApbResult Harness::apb_write(uint32_t addr, uint32_t data, unsigned strb) {
+  const unsigned id = apb_post(true, addr, data, strb);
+  while (!apb_txn_[id].done) cycle();
+  return apb_txn_[id];
+}
+
+uint32_t Harness::rd(uint32_t addr) {
+  const ApbResult r = apb_read(addr);
+  check(!r.err, "read of 0x%03x ended with PSLVERR", addr);
+  return r.rdata;
+}
+
+void Harness::wr(uint32_t addr, uint32_t data) {
+  const ApbResult r = apb_write(addr, data);
+  check(!r.err, "write of 0x%08x to 0x%03x ended with PSLVERR", data, addr);
+}
+
+// =============================================================================
+// Pins, fuse port, sinks
+// =============================================================================
+bool Harness::done_pin() const { return top_->done_o; }
+bool Harness::go_pin() const { return top_->go_o; }
+bool Harness::irq() const { return top_->irq_o; }
+
+unsigned Harness::fuse_post(unsigned mem_id, const Repair& r) {
+  FuseTxn t;
+  t.mem    = mem_id;
+  t.repair = r;
+  fuse_txn_.push_back(t);
+  fuse_queue_.push_back(unsigned(fuse_txn_.size() - 1));
+  return unsigned(fuse_txn_.size() - 1);
+}
+
+bool Harness::fuse_idle() const { return fuse_queue_.empty(); }
+bool Harness::fuse_ready() const { return top_->fuse_ready_o; }
+void Harness::fuse_cancel() { fuse_queue_.clear(); }
+
+void Harness::sink_ready(unsigned sig_percent, unsigned exp_percent) {
+  sig_ready_pct_ = sig_percent;
+  exp_ready_pct_ = exp_percent;
+}
+
+// =============================================================================
+// Functional ports
+// =============================================================================
+void Harness::func_drive(unsigned id, bool we, uint32_t addr, const Word& data) {
+  FuncDrive& f = func_.at(id);
+  f.active     = true;
+  f.we         = we;
+  f.addr       = addr & (mem(id).words() - 1);
+  f.data       = masked(data, mem(id).width);
+}
+
+Word Harness::func_rdata(unsigned id) const {
+  return masked(get_word(top_->func_rdata_o, id * kMaxWidth), mem(id).width);
+}
+
+Word Harness::func_read(unsigned id, uint32_t addr) {
+  const size_t first = macro_log_.size();
+  func_drive(id, false, addr, zero_word());
+  cycle();
+  const uint64_t access_cycle = cycle_ - 1;
+  if (mem(id).latency > 1) cycle(mem(id).latency - 1);
+  const Word seen = func_rdata(id);
+  const MacroAccess* hit = nullptr;
+  for (size_t i = first; i < macro_log_.size(); ++i)
+    if (macro_log_[i].mem == id && macro_log_[i].cycle == access_cycle && !macro_log_[i].write &&
+        !macro_log_[i].test)
+      hit = &macro_log_[i];
+  if (!check(hit != nullptr, "functional read of memory %u address 0x%x did not reach the macro",
+             id, addr))
+    return seen;
+  check(hit->addr == (addr & (mem(id).words() - 1)),
+        "functional read of memory %u: macro address 0x%x, driven 0x%x", id, hit->addr, addr);
+  check(seen == hit->data, "functional read of memory %u address 0x%x: port %s, macro %s", id,
+        addr, to_hex(seen, mem(id).width).c_str(), to_hex(hit->data, mem(id).width).c_str());
+  return seen;
+}
+
+void Harness::func_write(unsigned id, uint32_t addr, const Word& data) {
+  func_drive(id, true, addr, data);
+  cycle();
+}
+
+// =============================================================================
+// Run helpers
+// =============================================================================
+void Harness::configure(uint32_t ctrl, uint32_t mem_en, uint32_t pause) {
+  wr(reg::CTRL, ctrl);
+  wr(reg::MEM_EN, mem_en);
+  wr(reg::PAUSE_LEN, pause);
+}
+
+void Harness::load_ucode(const std::vector<uint32_t>& words) {
+  for (unsigned i = 0; i < kUcodeDepth; ++i)
+    wr(reg::UCODE + 4 * i, i < words.size() ? words[i] : uc_end());
+}
+
+void Harness::start_apb() { wr(reg::CMD, reg::CMD_START); }
+
+bool Harness::wait_done(uint64_t max_cycles) {
+  return wait_until([this] { return done_pin(); }, max_cycles);
+}
+
+Result Harness::result(unsigned id) {
+  const uint32_t v = rd(id < 16 ? reg::RESULT0 : reg::RESULT1);
+  return Result((v >> (2 * (id % 16))) & 3u);
+}
+
+uint64_t Harness::run_cycles_bound(uint32_t mem_en) const {
+  uint64_t n = 1000;
+  for (unsigned id : present()) {
+    if (!((mem_en >> id) & 1u)) continue;
+    const MemCfg& c = table()[id];
+    // main, both spare and verify passes, with room for the turnarounds
+    n += 4ull * c.backgrounds() * (10ull * c.words() + 64) + 256;
+  }
+  return n;
+}
+
+uint64_t Harness::start_measured() {
+  const ApbResult r = apb_write(reg::CMD, reg::CMD_START);
+  check(!r.err, "START ended with PSLVERR");
+  return r.end_cycle;
+}
+
+uint64_t Harness::wait_run_end(uint64_t max_cycles) {
+  const uint64_t limit = cycle_ + max_cycles;
+  if (done_pin() && !wait_until([this] { return !done_pin(); }, 16)) {
+    error("done pin did not fall after the start");
+    return 0;
+  }
+  while (!done_pin()) {
+    if (cycle_ >= limit) {
+      error("run did not end within %llu cycles", (unsigned long long)max_cycles);
+      return 0;
+    }
+    cycle();
+  }
+  return cycle_;
+}
+
+unsigned Harness::apb_post_ending_at(uint64_t end_cycle, bool write, uint32_t addr, uint32_t data,
+                                     unsigned strb) {
+  apb_gap(0, 0);
+  if (!wait_until([this] { return apb_idle(); }, 64)) error("APB master busy");
+  if (end_cycle < cycle_ + 2) {
+    error("transfer cannot end at cycle %llu, now %llu", (unsigned long long)end_cycle,
+          (unsigned long long)cycle_);
+    return apb_post(write, addr, data, strb);
+  }
+  while (cycle_ < end_cycle - 2) cycle();
+  return apb_post(write, addr, data, strb);
+}
+
+void Harness::wait_apb(unsigned id) {
+  while (!apb_txn_.at(id).done) cycle();
+}
+
+std::vector<uint32_t> march_c_program() {
+  return {uc_elem(false, false), uc_write(false),
+          uc_elem(false, false), uc_read(false), uc_write(true),
+          uc_elem(false, false), uc_read(true),  uc_write(false),
+          uc_elem(true, false),  uc_read(false), uc_write(true),
+          uc_elem(true, false),  uc_read(true),  uc_write(false),
+          uc_elem(false, false), uc_read(false),
+          uc_end()};
+}
+
+uint64_t Harness::run_cycles_bound() const {
+  uint64_t n = 1000;
+  for (unsigned id : present()) {
+    const MemCfg& c = table()[id];
+    n += uint64_t(c.backgrounds()) * (10ull * c.words() + 24) + 64;
+  }
+  return n;
+}
+
+// =============================================================================
+// DPI entries
+// =============================================================================
+void Harness::dpi_table_entry(unsigned table_sel, unsigned index, const MemCfg& e,
+                              unsigned stage) {
+  ++table_entries_seen_;
+  if (table_sel != table_sel_) {
+    error("table check: SystemVerilog top built for table %u, C++ expects %u", table_sel,
+          table_sel_);
+    return;
+  }
+  if (index >= kNumMems) {
+    error("table check: index %u out of range", index);
+    return;
+  }
+  if (!(e == table()[index]))
+    error("table check: entry %u differs: SystemVerilog %s, C++ %s", index, e.describe().c_str(),
+          table()[index].describe().c_str());
+  if (stage != unsigned(stage_after()[index]))
+    error("table check: stage after %u differs: SystemVerilog %u, C++ %d", index, stage,
+          int(stage_after()[index]));
+}
+
+void Harness::dpi_macro_init(unsigned id, const MemCfg& e) {
+  ++macro_inits_seen_;
+  if (id >= kNumMems || !(e == table()[id]) || !e.present)
+    error("table check: macro shell %u has %s", id, e.describe().c_str());
+}
+
+void Harness::dpi_macro_cycle(unsigned id, bool ce, bool we, uint32_t addr, const Word& wdata,
+                              uint64_t repair, unsigned mon_sel, unsigned mon_cmd,
+                              uint32_t mon_addr, const Word& mon_data, bool mon_rst_n,
+                              bool mon_func_ce, bool mon_func_we, uint32_t mon_func_addr,
+                              const Word& mon_func_wdata, Word& rdata) {
+  rdata = zero_word();
+  if (id >= kNumMems || !macros_[id]) return;
+  const MemCfg& c  = mem(id);
+  CollarModel& col = collar_[id];
+  MacroModel& m    = *macros_[id];
+  const Sel sel    = Sel::from_bits(mon_sel);
+  const bool collar_reset = !col.s2;
+  const bool test  = !collar_reset && sel.test_en && sel.mem_id == id;
+  const Cmd cmd    = Cmd(mon_cmd);
+
+  // Expected macro ports, from the collar's inputs
+  bool e_ce;
+  bool e_we;
+  uint32_t e_addr;
+  Word e_wdata;
+  Repair e_rep;
+  if (test) {
+    e_ce    = cmd == Cmd::READ || cmd == Cmd::WRITE;
+    e_we    = cmd == Cmd::WRITE;
+    e_addr  = mon_addr & (c.words() - 1);
+    e_wdata = masked(mon_data, c.width);
+    switch (sel.ovr) {
+      case 0:  e_rep = Repair{}; break;
+      case 1:  e_rep = override_spare_a(c); break;
+      case 2:  e_rep = override_spare_b(c); break;
+      default: e_rep = col.func; break;
+    }
+  } else {
+    e_ce    = mon_func_ce;
+    e_we    = mon_func_we;
+    e_addr  = mon_func_addr & (c.words() - 1);
+    e_wdata = masked(mon_func_wdata, c.width);
+    e_rep   = col.func;
+  }
+
+  const Repair act_rep = Repair::unpack(repair);
+  const Word act_wdata = masked(wdata, c.width);
+  if (checks_on_) {
+    ++port_checks_;
+    std::string bad;
+    if (ce != e_ce) bad += " ce";
+    if (ce && e_ce && we != e_we) bad += " we";
+    if (ce && e_ce && addr != e_addr) bad += " addr";
+    if (ce && e_ce && we && e_we && act_wdata != e_wdata) bad += " wdata";
+    if (!act_rep.same_effect(e_rep)) bad += " repair";
+    if (!bad.empty() && port_errors_ < kMaxPortMessages) {
+      ++port_errors_;
+      error("collar %u macro ports differ in%s (%s mode, sel 0x%02x cmd %u): ce %d/%d we %d/%d "
+            "addr 0x%x/0x%x repair %s / expected %s",
+            id, bad.c_str(), test ? "test" : collar_reset ? "reset" : "functional", mon_sel,
+            mon_cmd, int(ce), int(e_ce), int(we), int(e_we), addr, e_addr,
+            act_rep.describe().c_str(), e_rep.describe().c_str());
+    }
+  }
+
+  // Bus requests at this collar
+  if (mon_cmd != 0 && sel.mem_id == id) {
+    BusOp op;
+    op.cycle = cycle_;
+    op.where = int(id);
+    op.sel   = sel;
+    op.cmd   = cmd;
+    op.addr  = mon_addr;
+    op.data  = mon_data;
+    collar_log_.push_back(op);
+  }
+
+  // Access the array with the ports as driven
+  try {
+    m.set_repair(act_rep);
+    if (ce) {
+      const uint32_t a = addr & (c.words() - 1);
+      if (we)
+        m.write(a, act_wdata);
+      else
+        rdata = m.read(a);
+      if (macro_log_.size() < kMacroLogCap) {
+        MacroAccess acc;
+        acc.cycle  = cycle_;
+        acc.mem    = id;
+        acc.write  = we;
+        acc.test   = test;
+        acc.addr   = a;
+        acc.data   = we ? act_wdata : rdata;
+        acc.repair = act_rep;
+        macro_log_.push_back(acc);
+      }
+      if (!we && test && checks_on_)
+        pending_ret_.push_back(PendingRet{cycle_ + c.latency + return_stages(stage_after(), id),
+                                          rdata});
+    } else {
+      m.idle_cycle();
+    }
+  } catch (const std::exception& ex) {
+    error("macro %u: %s", id, ex.what());
+  }
+
+  // Collar state at this edge: repair load, then the reset synchronizer
+  if (!collar_reset && cmd == Cmd::REPAIR && sel.mem_id == id)
+    col.func = Repair::unpack(mon_data[0] & ((uint64_t{1} << kRepairW) - 1));
+  col.s2 = col.s1;
+  col.s1 = mon_rst_n;
+  if (!col.s2) col.func = Repair{};
+}
+
+}  // namespace cm
+
+// =============================================================================
+// DPI functions
+// =============================================================================
+using cm::current_harness;
+
+static cm::MemCfg cfg_from_dpi(svBit present, unsigned a, unsigned c, unsigned w, unsigned l,
+                               unsigned s, svBit swap, unsigned rx, unsigned cx) {
+  cm::MemCfg e;
+  e.present   = present != 0;
+  e.addr_bits = a;
+  e.col_bits  = c;
+  e.width     = w;
+  e.latency   = l;
+  e.stages    = s;
+  e.row_swap  = swap != 0;
+  e.row_xor   = rx;
+  e.col_xor   = cx;
+  return e;
+}
+
+void cm_dpi_table_entry(unsigned int table_sel, unsigned int index, svBit present,
+                        unsigned int addr_bits, unsigned int col_bits, unsigned int width,
+                        unsigned int latency, unsigned int stages, svBit row_swap,
+                        unsigned int row_xor, unsigned int col_xor, unsigned int stage_after) {
+  if (cm::Harness* h = current_harness())
+    h->dpi_table_entry(table_sel, index,
+                       cfg_from_dpi(present, addr_bits, col_bits, width, latency, stages,
+                                    row_swap, row_xor, col_xor),
+                       stage_after);
+}
+
+void cm_dpi_macro_init(unsigned int mem_id, svBit present, unsigned int addr_bits,
+                       unsigned int col_bits, unsigned int width, unsigned int latency,
+                       unsigned int stages, svBit row_swap, unsigned int row_xor,
+                       unsigned int col_xor) {
+  if (cm::Harness* h = current_harness())
+    h->dpi_macro_init(mem_id, cfg_from_dpi(present, addr_bits, col_bits, width, latency, stages,
+                                           row_swap, row_xor, col_xor));
+}
+
+void cm_dpi_macro_cycle(unsigned int mem_id, svBit ce, svBit we, unsigned int addr,
+                        const svBitVecVal* wdata, unsigned long long repair,
+                        const svBitVecVal* mon_sel, const svBitVecVal* mon_cmd,
+                        unsigned int mon_addr, const svBitVecVal* mon_data, svBit mon_rst_n,
+                        svBit mon_func_ce, svBit mon_func_we, unsigned int mon_func_addr,
+                        const svBitVecVal* mon_func_wdata, svBitVecVal* rdata) {
+  cm::Word out = cm::zero_word();
+  if (cm::Harness* h = current_harness())
+    h->dpi_macro_cycle(mem_id, ce != 0, we != 0, addr, cm::from_sv(wdata), repair,
+                       mon_sel[0] & 0xffu, mon_cmd[0] & 3u, mon_addr, cm::from_sv(mon_data),
+                       mon_rst_n != 0, mon_func_ce != 0, mon_func_we != 0, mon_func_addr,
+                       cm::from_sv(mon_func_wdata), out);
+  cm::to_sv(out, rdata);
+}

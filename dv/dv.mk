@@ -1,0 +1,140 @@
+# =============================================================================
+# dv.mk : Verilator builds and runs of the top-level testbench
+# =============================================================================
+
+DV_DIR      := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+DV_RTL_DIR  := $(DV_DIR)/../rtl
+DV_BUILD    ?= $(abspath $(or $(BUILD),$(DV_DIR)/../build)/dv1)
+DV_JOBS     ?= $(or $(JOBS),4)
+DV_SEED     ?= 7
+VERILATOR   ?= verilator
+
+# RTL file lists of the controller, collar and bus stage: packages first,
+# then units, one per line, relative to rtl/; repeated files are kept once
+DV_RTL_LIST := $(DV_RTL_DIR)/cm_mbist_top.f \
+               $(DV_RTL_DIR)/cm_mbist_collar.f \
+               $(DV_RTL_DIR)/cm_mbist_tbus_stage.f
+DV_RTL_SRC   = $(addprefix $(DV_RTL_DIR)/,$(shell awk '!/^[[:space:]]*(\#|\/\/|\+)/ && NF && !seen[$$1]++ \
+                 { print $$1 }' $(DV_RTL_LIST) 2>/dev/null))
+
+DV_TB_SRC   := $(DV_DIR)/tb/cm_tb_cfg_pkg.sv \
+               $(DV_DIR)/tb/cm_tb_macro.sv \
+               $(DV_DIR)/tb/cm_tb_top.sv
+
+DV_CPP_SRC   = $(DV_DIR)/cpp/cm_main.cpp \
+               $(DV_DIR)/cpp/cm_harness.cpp \
+               $(DV_DIR)/cpp/cm_macro_model.cpp \
+               $(DV_DIR)/cpp/cm_mem_cfg.cpp \
+               $(sort $(wildcard $(DV_DIR)/cpp/tests_*.cpp)) \
+               $(wildcard $(DV_DIR)/model/cm_ref_model.cpp) \
+               $(DV_CPP_EXTRA)
+
+DV_CPP_INC   = -I$(abspath $(DV_DIR)/cpp) -I$(abspath $(DV_DIR)/model)
+
+DV_VFLAGS    = --cc --exe --build -j $(DV_JOBS) \
+               --top-module cm_tb_top --prefix Vcm_tb_top \
+               --assert --x-assign unique --x-initial unique \
+               -I$(DV_RTL_DIR) $(wildcard $(DV_RTL_DIR)/cm_lint_waivers.vlt) \
+               -CFLAGS "-O2 -std=c++17 $(DV_CPP_INC)" \
+               -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+
+DV_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(DV_SEED)
+
+# =============================================================================
+# Binaries, one per memory table
+# =============================================================================
+DV_TEST_BIN := $(DV_BUILD)/test/Vcm_tb_top
+DV_CHIP_BIN := $(DV_BUILD)/chip/Vcm_tb_top
+
+$(DV_TEST_BIN): $(DV_RTL_LIST) $(DV_RTL_SRC) $(DV_TB_SRC) $(DV_CPP_SRC) $(wildcard $(DV_DIR)/cpp/*.h) \
+                $(wildcard $(DV_DIR)/model/*.h) $(DV_RTL_DIR)/cm_assert.svh
+	@mkdir -p $(DV_BUILD)/test
+	$(VERILATOR) $(DV_VFLAGS) -GTABLE_SEL=0 -CFLAGS -DCM_TABLE_SEL=0 \
+	  --Mdir $(DV_BUILD)/test $(DV_RTL_SRC) $(DV_TB_SRC) $(abspath $(DV_CPP_SRC))
+
+$(DV_CHIP_BIN): $(DV_RTL_LIST) $(DV_RTL_SRC) $(DV_TB_SRC) $(DV_CPP_SRC) $(wildcard $(DV_DIR)/cpp/*.h) \
+                $(wildcard $(DV_DIR)/model/*.h) $(DV_RTL_DIR)/cm_assert.svh
+	@mkdir -p $(DV_BUILD)/chip
+	$(VERILATOR) $(DV_VFLAGS) -GTABLE_SEL=1 -CFLAGS -DCM_TABLE_SEL=1 \
+	  --Mdir $(DV_BUILD)/chip $(DV_RTL_SRC) $(DV_TB_SRC) $(abspath $(DV_CPP_SRC))
+
+# Behavioural macro check, C++ only
+DV_MACRO_CHECK := $(DV_BUILD)/cm_macro_check
+$(DV_MACRO_CHECK): $(DV_DIR)/cpp/cm_macro_check.cpp $(DV_DIR)/cpp/cm_macro_model.cpp \
+                   $(DV_DIR)/cpp/cm_mem_cfg.cpp $(wildcard $(DV_DIR)/cpp/*.h)
+	mkdir -p $(DV_BUILD)
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -I$(DV_DIR)/cpp -o $@ $(filter %.cpp,$^)
+
+# =============================================================================
+# Targets
+# =============================================================================
+.PHONY: test dv-build dv-test dv-test-table dv-test-chip dv-macro-check
+
+test: dv-test
+
+dv-build: $(DV_TEST_BIN) $(DV_CHIP_BIN) $(DV_MACRO_CHECK)
+
+dv-macro-check: $(DV_MACRO_CHECK)
+	$(DV_MACRO_CHECK)
+
+dv-test-table: $(DV_TEST_BIN)
+	$(DV_TEST_BIN) $(DV_RUN_ARGS) $(DV_TESTS)
+
+dv-test-chip: $(DV_CHIP_BIN)
+	$(DV_CHIP_BIN) $(DV_RUN_ARGS) $(DV_TESTS)
+
+# Every suite runs; the target fails at the end when any of them failed
+dv-test: $(DV_MACRO_CHECK) $(DV_TEST_BIN) $(DV_CHIP_BIN)
+	@status=0; \
+	$(DV_MACRO_CHECK) || status=1; \
+	$(DV_TEST_BIN) $(DV_RUN_ARGS) $(DV_TESTS) || status=1; \
+	$(DV_CHIP_BIN) $(DV_RUN_ARGS) $(DV_TESTS) || status=1; \
+	exit $$status
+
+# =============================================================================
+# Sequencer unit testbench and reference model self-check
+# =============================================================================
+DV_SEQ_BUILD   ?= $(abspath $(DV_DIR)/../build/dv2)
+DV_SEQ_BIN     := $(DV_SEQ_BUILD)/seq/Vcm_seq_tb
+DV_MODEL_CHECK := $(DV_SEQ_BUILD)/cm_ref_model_test
+DV_CASES       := $(abspath $(DV_DIR)/tests/cases)
+
+DV_SEQ_RTL_SRC  = $(DV_RTL_DIR)/cm_mbist_pkg.sv $(DV_RTL_DIR)/cm_mbist_chip_pkg.sv \
+                  $(sort $(wildcard $(DV_RTL_DIR)/cm_mbist_seq*.sv))
+DV_SEQ_CPP_SRC  = $(DV_DIR)/seq/cm_seq_bench.cpp $(DV_DIR)/model/cm_ref_model.cpp \
+                  $(DV_DIR)/cpp/cm_mem_cfg.cpp $(DV_DIR)/cpp/cm_macro_model.cpp
+
+$(DV_SEQ_BIN): $(DV_SEQ_RTL_SRC) $(DV_DIR)/seq/cm_seq_tb.sv $(DV_SEQ_CPP_SRC) \
+               $(wildcard $(DV_DIR)/model/*.h) $(wildcard $(DV_DIR)/cpp/cm_m*.h) \
+               $(DV_RTL_DIR)/cm_assert.svh
+	$(VERILATOR) --cc --exe --build -j $(DV_JOBS) --top-module cm_seq_tb --prefix Vcm_seq_tb \
+	  --assert --x-assign unique --x-initial unique -I$(DV_RTL_DIR) \
+	  -CFLAGS "-O2 -std=c++17 $(DV_CPP_INC)" \
+	  --Mdir $(DV_SEQ_BUILD)/seq $(DV_SEQ_RTL_SRC) $(DV_DIR)/seq/cm_seq_tb.sv \
+	  $(abspath $(DV_SEQ_CPP_SRC))
+
+$(DV_MODEL_CHECK): $(DV_DIR)/model/cm_ref_model_test.cpp $(DV_DIR)/model/cm_ref_model.cpp \
+                   $(DV_DIR)/cpp/cm_mem_cfg.cpp $(DV_DIR)/cpp/cm_macro_model.cpp \
+                   $(wildcard $(DV_DIR)/model/*.h) $(wildcard $(DV_DIR)/cpp/cm_m*.h)
+	mkdir -p $(DV_SEQ_BUILD)
+	$(CXX) -O2 -std=c++17 -Wall -Wextra $(DV_CPP_INC) -o $@ $(filter %.cpp,$^)
+
+.PHONY: dv-seq dv-model-check
+
+dv-model-check: $(DV_MODEL_CHECK)
+	$(DV_MODEL_CHECK) $(DV_CASES)
+
+dv-seq: $(DV_SEQ_BIN)
+	$(DV_SEQ_BIN) $(DV_RUN_ARGS) +cases=$(DV_CASES) $(DV_SEQ_TESTS)
+
+dv-build: $(DV_SEQ_BIN) $(DV_MODEL_CHECK)
+dv-test: dv-model-check dv-seq
+
+# =============================================================================
+# Single binaries, for the mutant runs
+# =============================================================================
+.PHONY: dv-build-table dv-build-seq
+
+dv-build-table: $(DV_TEST_BIN)
+
+dv-build-seq: $(DV_SEQ_BIN)
