@@ -69,7 +69,7 @@ run starts.
 
 The fuse port is ready while no run is in progress, no earlier fuse value
 is still being sent, and the controller is out of reset, so it takes at
-most one value every 4 cycles. Each accepted value becomes, within 3
+most one value every 3 cycles. Each accepted value becomes, within 3
 cycles, a selection naming its memory with test enable clear, then one
 REPAIR command. Every accepted value is sent before the first selection of
 a run that starts later. A value accepted less than 3 cycles before the
@@ -233,8 +233,8 @@ The signature ``cm_signature_t`` (55 bits) is listed below.
 The APB4 port is 32 bits wide. Every access takes exactly one wait state:
 PREADY is low in the first cycle of the access phase and high in the
 second. Read data is taken, and a write takes effect, at the clock edge
-that ends the first cycle of the access phase. Address bits 1:0 are
-ignored. Write
+that ends the first cycle of the access phase, one edge before the transfer
+completes. Address bits 1:0 are ignored. Write
 strobes apply per byte. An access ends with PSLVERR, and changes nothing,
 when it meets one of the cases below.
 

@@ -560,43 +560,77 @@ CM_TEST(meet_status_read_and_done, kTestTable, 600000) {
 }
 
 CM_TEST(meet_irq_clear_and_event, kTestTable, 600000) {
+  // Cycle c runs from rising edge c, where now() becomes c, to edge c + 1, and
+  // irq() or done_pin() read in cycle c (at now() == c, or by on_sample) show
+  // the state registered at edge c. A transfer's end_cycle is the cycle with
+  // PREADY high: it completes at edge end_cycle + 1, a write takes effect at
+  // edge end_cycle, and wait_apb() returns at now() == end_cycle + 1, after
+  // that edge, so a write's effect is found by sampling every cycle.
   const uint32_t mask = 1u << 0;
   h.configure(0, mask);
 
-  // Event edge: the first cycle with irq high, after a run started with DONE
-  // clear and enabled
+  // Event edge ev and done edge from the START write, from a run started with
+  // DONE clear and enabled
   h.wr(reg::IRQ_EN, reg::IRQ_DONE);
+  h.apb_gap(0, 0);
   const uint64_t s0 = h.start_measured();
-  h.check(h.wait_until([&h] { return h.irq(); }, h.run_cycles_bound(mask)), "no interrupt");
-  const uint64_t ev = h.now() - s0;
+  uint64_t irq_rise  = 0;
+  uint64_t done_rise = 0;
+  h.on_sample = [&irq_rise, &done_rise](Harness& x) {
+    if (!irq_rise && x.irq()) irq_rise = x.now();
+    if (!done_rise && x.done_pin()) done_rise = x.now();
+  };
+  h.check(h.wait_until([&] { return irq_rise != 0 && done_rise != 0; }, h.run_cycles_bound(mask)),
+          "no interrupt or no done");
+  h.on_sample = nullptr;
+  const uint64_t ev = irq_rise - s0;
+  const uint64_t dn = done_rise - s0;
+  h.check(irq_rise > s0 + 8, "irq rose %llu edges after START", (unsigned long long)ev);
+  h.note("event edge START + %llu, done pin from START + %llu", (unsigned long long)ev,
+         (unsigned long long)dn);
 
-  // A write takes effect at the edge that ends its first access cycle, so an
-  // IRQ_EN write shows on irq in the cycle the transfer completes. The clears
-  // below are aimed with the latency seen here, so that they test the meeting
-  // rule even when the write timing is off.
-  h.wr(reg::IRQ_EN, 0);
-  h.cycle(2);
-  const unsigned en = h.apb_post_ending_at(h.now() + 4, true, reg::IRQ_EN, reg::IRQ_DONE);
-  h.wait_apb(en);
-  const uint64_t en_end = h.apb_result(en).end_cycle;
-  h.check(h.wait_until([&h] { return h.irq(); }, 8), "IRQ_EN write did not raise irq");
-  const uint64_t lat = h.now() - en_end;
-  h.check(lat == 0, "IRQ_EN write shows %llu cycles after its completing cycle, expected 0",
-          (unsigned long long)lat);
+  // IRQ_EN writes with DONE pending: irq changes at the edge ending the
+  // first access cycle, so it first shows the new value in cycle end_cycle
+  for (const uint32_t en_value : {0u, reg::IRQ_DONE}) {
+    const bool want    = en_value != 0;
+    uint64_t   changed = 0;
+    h.on_sample = [&changed, want](Harness& x) {
+      if (!changed && x.irq() == want) changed = x.now();
+    };
+    const unsigned en = h.apb_post_ending_at(h.now() + 4, true, reg::IRQ_EN, en_value);
+    h.wait_apb(en);
+    h.cycle(8);
+    h.on_sample = nullptr;
+    const uint64_t en_end = h.apb_result(en).end_cycle;
+    h.check(!h.apb_result(en).err, "IRQ_EN write ended with PSLVERR");
+    if (!h.check(changed != 0, "IRQ_EN write of %u did not change irq", en_value)) continue;
+    const long long lat = (long long)changed - (long long)en_end;
+    h.check(lat == 0,
+            "IRQ_EN write of %u shows %lld cycles after its completing cycle, expected 0",
+            en_value, lat);
+  }
 
-  // Clears taking effect one edge before, at, and one and two edges after the
-  // event edge (the edge that starts cycle ev)
-  const int offsets[] = {-1, 0, 1, 2};
+  // Clears taking effect one edge before, at, and one and two edges after
+  // the event edge s + ev; a clear takes effect at the edge starting its
+  // end_cycle, so that cycle is aimed at directly
+  const int offsets[]     = {-1, 0, 1, 2};
   const bool expect_set[] = {true, true, false, false};
   for (unsigned k = 0; k < 4; ++k) {
     h.check(h.rd(reg::IRQ_STATUS) & reg::IRQ_DONE, "DONE not pending before the clear");
     h.apb_gap(0, 0);
-    const uint64_t s   = h.start_measured();
-    const uint64_t end = s + ev - std::min<uint64_t>(lat, 1) + uint64_t(offsets[k]);
+    const uint64_t s = h.start_measured();
+    uint64_t run_done = 0;
+    h.on_sample = [&run_done](Harness& x) {
+      if (!run_done && x.done_pin()) run_done = x.now();
+    };
+    const uint64_t end = s + ev + uint64_t(int64_t(offsets[k]));
     const unsigned id  = h.apb_post_ending_at(end, true, reg::IRQ_STATUS, reg::IRQ_DONE);
     h.wait_apb(id);
     h.check(h.apb_result(id).end_cycle == end, "clear not at the aimed cycle");
-    h.check(h.wait_until([&h] { return h.done_pin(); }, 40), "run did not end");
+    h.check(h.wait_until([&run_done] { return run_done != 0; }, 40), "run did not end");
+    h.on_sample = nullptr;
+    h.check(run_done == s + dn, "clear %d: done in cycle %llu of the run, first run %llu",
+            offsets[k], (unsigned long long)(run_done - s), (unsigned long long)dn);
     const bool set = h.rd(reg::IRQ_STATUS) & reg::IRQ_DONE;
     h.check(set == expect_set[k], "clear %d edges from the event: DONE %d, expected %d",
             offsets[k], int(set), int(expect_set[k]));
