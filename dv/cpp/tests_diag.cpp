@@ -1,0 +1,882 @@
+// =============================================================================
+// tests_diag.cpp : syndrome CAM, compressor and export stream tests
+// =============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vcm_tb_top.h"
+#include "cm_diag_model.h"
+#include "cm_dictionary.h"
+#include "cm_harness.h"
+#include "cm_ref_model.h"
+#include "cm_stream.h"
+
+using namespace cm;
+using namespace cm::diag;
+namespace rm = cm::ref;
+
+namespace {
+
+// =============================================================================
+// Stream capture
+// =============================================================================
+struct Capture {
+  std::vector<Nibble> nibbles;
+  StreamMonitor       monitor;
+  unsigned            group_nibbles = 0;   // nibbles of the group in flight
+  bool                in_group      = false;
+  uint64_t            valid_cycles  = 0;
+  uint64_t            last_transfer = 0;
+};
+
+void install_capture(Harness& h, Capture* cap) {
+  h.on_sample = [cap](Harness& x) {
+    Vcm_tb_top* t = x.top();
+    const bool valid = t->exp_valid_o;
+    const bool ready = t->exp_ready_i;
+    cap->monitor.sample(valid, ready, t->exp_data_o, t->exp_first_o, t->exp_last_o);
+    if (valid) ++cap->valid_cycles;
+    if (!(valid && ready)) return;
+    const Nibble n{uint8_t(t->exp_data_o & 0xfu), bool(t->exp_first_o), bool(t->exp_last_o)};
+    cap->nibbles.push_back(n);
+    cap->last_transfer = x.now();
+    if (n.first) cap->group_nibbles = 0;
+    ++cap->group_nibbles;
+    cap->in_group = !n.last;
+  };
+}
+
+// =============================================================================
+// Runs
+// =============================================================================
+struct DiagFault {
+  unsigned mem;
+  Fault    fault;
+};
+
+struct DiagRun {
+  rm::RunCfg                    cfg;
+  std::vector<DiagFault>        faults;
+  rm::RunOutcome                exp;
+  std::vector<MemoryPrediction> pred;
+  std::vector<Group>            groups;     // predicted, every memory in test order
+  std::vector<Nibble>           stream;     // predicted nibbles
+  uint64_t                      records  = 0;
+  uint64_t                      partials = 0;
+  unsigned                      ready_pct = 100;
+
+  // Design
+  size_t   first_nibble = 0;   // index of the run's first nibble in the capture
+  uint64_t start = 0;
+  uint64_t end   = 0;
+  uint32_t status = 0, result0 = 0, result1 = 0;
+  uint32_t fail_cnt = 0, rec_cnt = 0, part_cnt = 0, grp_cnt = 0;
+};
+
+unsigned run_serial = 0;
+
+rm::RunCfg analysis_cfg(uint32_t mask, const rm::Algorithm* alg = nullptr, uint32_t pause = 200) {
+  rm::RunCfg c;
+  c.analysis_mode = true;
+  c.repair_en     = false;
+  c.spare_en      = false;
+  c.mem_en        = mask;
+  c.pause_len     = pause;
+  if (alg) {
+    c.use_store = true;
+    c.ucode     = rm::encode_program(*alg);
+  }
+  return c;
+}
+
+uint32_t ctrl_bits(const rm::RunCfg& c) {
+  return (c.analysis_mode ? reg::CTRL_MODE : 0u) | (c.use_store ? reg::CTRL_ALG : 0u) |
+         (c.repair_en ? reg::CTRL_REPAIR_EN : 0u) | (c.spare_en ? reg::CTRL_SPARE_EN : 0u);
+}
+
+// Fresh macros on both sides, faults, the model and the predicted stream
+DiagRun prepare(Harness& h, const rm::RunCfg& cfg, const std::vector<DiagFault>& faults) {
+  DiagRun r;
+  r.cfg    = cfg;
+  r.faults = faults;
+  ++run_serial;
+  const uint32_t mask = cfg.mem_en & present_mask(h.table());
+  std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
+  std::vector<MacroModel*> macros(kNumMems, nullptr);
+  for (unsigned id : h.present()) {
+    if (!((mask >> id) & 1u)) continue;
+    const uint64_t seed = h.seed() * 6151ull + id * 3571ull + run_serial * 92821ull;
+    h.reseed_macro(id, seed);
+    own[id]    = std::make_unique<MacroModel>(h.mem(id), seed);
+    macros[id] = own[id].get();
+  }
+  for (const DiagFault& f : faults) {
+    if (!h.check(macros[f.mem] != nullptr, "fault on memory %u outside the run", f.mem)) continue;
+    h.macro(f.mem).add_fault(f.fault);
+    own[f.mem]->add_fault(f.fault);
+  }
+  std::array<Repair, kNumMems> func{};
+  for (unsigned id : h.present()) func[id] = h.collar_func_repair(id);
+  r.exp  = rm::RefModel(h.table()).run(cfg, macros, &func);
+  r.pred = predict_run(h.table(), r.exp, cfg.analysis_mode);
+  for (const MemoryPrediction& p : r.pred) {
+    h.check(p.error.empty(), "model CAM events of memory %u: %s", p.mem, p.error.c_str());
+    r.groups.insert(r.groups.end(), p.groups.begin(), p.groups.end());
+    r.records += p.records;
+    r.partials += p.partials;
+  }
+  r.stream = encode_stream(h.table(), r.groups);
+  return r;
+}
+
+uint64_t run_limit(const Harness& h, const DiagRun& r) {
+  const rm::Algorithm& a = r.exp.algorithm;
+  uint64_t n = 8000;
+  for (unsigned id : h.present()) {
+    if (!((r.cfg.mem_en >> id) & 1u)) continue;
+    const MemCfg& c = h.mem(id);
+    n += 4ull * c.backgrounds() *
+         (uint64_t(a.ops_per_address()) * c.words() + a.pause_elements() * r.cfg.pause_len +
+          8ull * a.elements.size() + 64);
+  }
+  const unsigned pct = std::max(1u, r.ready_pct);
+  return n + r.stream.size() * (200ull / pct + 4) * 2;
+}
+
+// Configure and start; the export sink gets ready_pct (0 picks one at random)
+void launch(Harness& h, DiagRun& r, Capture& cap, unsigned ready_pct = 0) {
+  r.ready_pct = ready_pct ? ready_pct : 20 + h.rng().below(76);
+  h.cycle(unsigned(rm::RunHooks().pre_idle) + 8);
+  h.configure(ctrl_bits(r.cfg), r.cfg.mem_en, r.cfg.pause_len);
+  if (r.cfg.use_store) h.load_ucode(std::vector<uint32_t>(r.cfg.ucode.begin(), r.cfg.ucode.end()));
+  h.clear_logs();
+  h.sink_ready(100, r.ready_pct);
+  install_capture(h, &cap);
+  r.first_nibble = cap.nibbles.size();
+  r.start        = h.start_measured();
+}
+
+// Wait for the end of the run and read the registers
+void finish(Harness& h, DiagRun& r, Capture& cap) {
+  r.end = h.wait_run_end(run_limit(h, r));
+  h.check(r.end != 0, "run ended");
+  const size_t before = cap.nibbles.size();
+  for (unsigned i = 0; i < 40; ++i) {
+    if (h.top()->exp_valid_o) {
+      h.error("export valid %u cycles after done", i);
+      break;
+    }
+    h.cycle();
+  }
+  h.check(cap.nibbles.size() == before, "no transfer after done");
+  r.status   = h.rd(reg::STATUS);
+  r.result0  = h.rd(reg::RESULT0);
+  r.result1  = h.rd(reg::RESULT1);
+  r.fail_cnt = h.rd(reg::FAIL_CNT);
+  r.rec_cnt  = h.rd(reg::REC_CNT);
+  r.part_cnt = h.rd(reg::PART_CNT);
+  r.grp_cnt  = h.rd(reg::GRP_CNT);
+}
+
+// =============================================================================
+// Comparisons
+// =============================================================================
+std::string group_header(const Group& g) {
+  char buf[96];
+  std::snprintf(buf, sizeof buf, "memory %u pass %u element %u reads %u", g.mem, g.pass, g.elem,
+                g.reads);
+  return buf;
+}
+
+// Decoded groups against the predicted ones, record by record
+bool compare_groups(Harness& h, const std::vector<Group>& seen, const std::vector<Group>& expect,
+                    size_t expect_from, size_t expect_count, const char* what) {
+  bool ok = h.check(seen.size() == expect_count, "%s: %zu groups decoded, model %zu", what,
+                    seen.size(), expect_count);
+  unsigned reported = 0;
+  for (size_t i = 0; i < std::min(seen.size(), expect_count); ++i) {
+    const Group& a = seen[i];
+    const Group& b = expect[expect_from + i];
+    if (a.mem != b.mem || a.pass != b.pass || a.elem != b.elem || a.reads != b.reads) {
+      ok = false;
+      if (reported++ < 4)
+        h.error("%s: group %zu is %s, model %s", what, i, group_header(a).c_str(),
+                group_header(b).c_str());
+      continue;
+    }
+    const MemCfg& c = h.mem(b.mem);
+    if (a.records.size() != b.records.size()) {
+      ok = false;
+      if (reported++ < 4)
+        h.error("%s: group %zu (%s) has %zu records, model %zu", what, i, group_header(b).c_str(),
+                a.records.size(), b.records.size());
+    }
+    for (size_t k = 0; k < std::min(a.records.size(), b.records.size()); ++k) {
+      if (a.records[k].same_content(b.records[k])) continue;
+      ok = false;
+      if (reported++ < 4)
+        h.error("%s: group %zu (%s) record %zu: %s, model %s", what, i, group_header(b).c_str(), k,
+                record_text(c, a.records[k]).c_str(), record_text(c, b.records[k]).c_str());
+    }
+  }
+  if (reported > 4) h.error("%s: %u group or record mismatches in all", what, reported);
+  return ok;
+}
+
+std::string nibble_text(const std::vector<Nibble>& v, size_t from, size_t to) {
+  std::string s;
+  for (size_t i = from; i < to && i < v.size(); ++i) {
+    if (v[i].first && i != from) s += ' ';
+    s += "0123456789abcdef"[v[i].data & 0xf];
+    if (v[i].last) s += '|';
+  }
+  return s;
+}
+
+bool compare_nibbles(Harness& h, const std::vector<Nibble>& seen, size_t from,
+                     const std::vector<Nibble>& expect) {
+  const size_t n = seen.size() - from;
+  h.check(n == expect.size(), "%zu nibbles on the stream, model %zu", n, expect.size());
+  for (size_t i = 0; i < std::min(n, expect.size()); ++i) {
+    const Nibble& a = seen[from + i];
+    const Nibble& b = expect[i];
+    if (a.data == b.data && a.first == b.first && a.last == b.last) continue;
+    size_t g = i;
+    while (g > 0 && !expect[g].first) --g;
+    h.error("nibble %zu: 0x%x first %d last %d, model 0x%x first %d last %d", i, a.data,
+            int(a.first), int(a.last), b.data, int(b.first), int(b.last));
+    h.note("group from nibble %zu, bit 0 of each nibble first in time:", g);
+    h.note("  seen  %s", nibble_text(seen, from + g, from + i + 24).c_str());
+    h.note("  model %s", nibble_text(expect, g, i + 24).c_str());
+    return false;
+  }
+  return h.check(n == expect.size(), "every nibble as the model encodes it");
+}
+
+void check_invariants_all(Harness& h, const DiagRun& r, const std::vector<Group>& seen) {
+  for (unsigned m = 0; m < kNumMems; ++m) {
+    if (!r.exp.mems[m].tested) continue;
+    const std::vector<std::string> bad =
+        check_invariants(h.mem(m), m, r.exp.mems[m].fails, seen);
+    for (const std::string& s : bad) h.error("invariant: %s", s.c_str());
+    h.check(bad.empty(), "memory %u: every failing read in exactly one record, syndromes exact", m);
+  }
+}
+
+void check_counters(Harness& h, const DiagRun& r, uint64_t groups) {
+  h.expect_eq(r.fail_cnt, r.exp.fail_cnt, "FAIL_CNT");
+  h.expect_eq(r.rec_cnt, r.records, "REC_CNT");
+  h.expect_eq(r.part_cnt, r.partials, "PART_CNT");
+  h.expect_eq(r.grp_cnt, groups, "GRP_CNT");
+}
+
+void check_monitor(Harness& h, const Capture& cap) {
+  for (const std::string& e : cap.monitor.errors()) h.error("export handshake: %s", e.c_str());
+}
+
+// Everything of a run that ended normally; the decoder keeps its state
+// across the runs of a test
+bool compare_run(Harness& h, DiagRun& r, Capture& cap, StreamDecoder& dec,
+                 unsigned expect_dropped = 0) {
+  const unsigned before = h.errors();
+  h.check((r.status & reg::ST_DONE) && !(r.status & reg::ST_BUSY) && !(r.status & reg::ST_ABORTED),
+          "STATUS 0x%08x: done, not busy, not aborted", r.status);
+  h.expect_eq(r.result0, r.exp.result_reg(0), "RESULT0");
+  h.expect_eq(r.result1, r.exp.result_reg(1), "RESULT1");
+  check_counters(h, r, r.groups.size());
+  check_monitor(h, cap);
+
+  const size_t groups_before  = dec.groups().size();
+  const unsigned drop_before  = dec.dropped_groups();
+  const unsigned stray_before = dec.stray_nibbles();
+  const size_t err_before     = dec.errors().size();
+  for (size_t i = r.first_nibble; i < cap.nibbles.size(); ++i) dec.push(cap.nibbles[i]);
+  for (size_t i = err_before; i < dec.errors().size(); ++i)
+    h.error("decoder: %s", dec.errors()[i].c_str());
+  h.check(dec.stray_nibbles() == stray_before, "no nibble outside a group");
+  h.check(dec.dropped_groups() - drop_before == expect_dropped, "%u unfinished groups dropped, expected %u",
+          dec.dropped_groups() - drop_before, expect_dropped);
+  h.check(!dec.in_group(), "the last group of the run is complete");
+
+  const std::vector<Group> seen(dec.groups().begin() + long(groups_before), dec.groups().end());
+  compare_groups(h, seen, r.groups, 0, r.groups.size(), "stream");
+  compare_nibbles(h, cap.nibbles, r.first_nibble, r.stream);
+  check_invariants_all(h, r, seen);
+  h.note("%zu groups, %llu records, %llu partial, %zu nibbles, ready %u%%, %llu stall cycles",
+         r.groups.size(), (unsigned long long)r.records, (unsigned long long)r.partials,
+         r.stream.size(), r.ready_pct, (unsigned long long)cap.monitor.stalls());
+  return h.errors() == before;
+}
+
+// Dictionary analysis of the decoded stream against the injected faults
+void check_fault_map(Harness& h, const DiagRun& r, const std::vector<Group>& seen,
+                     bool require_all) {
+  const Dictionary dict(r.exp.algorithm, r.cfg.pause_len);
+  if (!h.check(dict.ok(), "dictionary: %s", dict.error().c_str())) return;
+  std::vector<Injected> inj;
+  for (const DiagFault& f : r.faults) inj.push_back(Injected{f.mem, f.fault});
+  std::vector<rm::FailRead> fails;
+  for (unsigned m = 0; m < kNumMems; ++m)
+    fails.insert(fails.end(), r.exp.mems[m].fails.begin(), r.exp.mems[m].fails.end());
+  const Resolution res = compare_map(h.table(), fault_map(h.table(), dict, seen), inj, fails);
+  h.note("fault map: %s", res.summary().c_str());
+  for (const auto& kv : res.classes) h.note("  %s: %u", kv.first.c_str(), kv.second);
+  h.check(res.detected > 0, "the faults are detected");
+  if (!require_all) return;
+  for (const std::string& m : res.misses) h.error("fault map: %s", m.c_str());
+  h.check(res.classified == res.detected && res.located == res.detected,
+          "fault map: %u of %u detected faults located and classified", res.classified,
+          res.detected);
+  h.check(res.extra == 0 && res.unknown == 0, "fault map: %u extra and %u unexplained cells",
+          res.extra, res.unknown);
+}
+
+// Prepare, run and compare one run on a fresh decoder
+DiagRun full_run(Harness& h, const rm::RunCfg& cfg, const std::vector<DiagFault>& faults,
+                 bool fault_map_check = false, unsigned ready_pct = 0) {
+  Capture cap;
+  StreamDecoder dec(h.table());
+  DiagRun r = prepare(h, cfg, faults);
+  launch(h, r, cap, ready_pct);
+  finish(h, r, cap);
+  h.on_sample = nullptr;
+  const size_t g0 = dec.groups().size();
+  compare_run(h, r, cap, dec);
+  if (fault_map_check) {
+    const std::vector<Group> seen(dec.groups().begin() + long(g0), dec.groups().end());
+    check_fault_map(h, r, seen, true);
+  }
+  return r;
+}
+
+// =============================================================================
+// Faults
+// =============================================================================
+CellRef at(const MemCfg& c, uint32_t laddr, unsigned io) { return cell_of(c, laddr, io); }
+
+// One fault of each dictionary type, on separate words well apart; couplings
+// alternate the aggressor between a lower word, a higher word and the same word.
+// Retention victims stay out of maps that fill the CAM: a stall under
+// backpressure holds the macro idle past its retention time, which the
+// transaction-level model does not predict.
+std::vector<DiagFault> dictionary_faults(Harness& h, unsigned mem) {
+  const MemCfg& c = h.mem(mem);
+  std::vector<DiagFault> v;
+  Rng& rng = h.rng();
+  const uint32_t step = c.words() / 20;
+  uint32_t addr = step / 2;
+  unsigned k = 0;
+  for (unsigned t = 0; t < kDictTypes; ++t) {
+    const DictType dt = DictType(t);
+    if (dt == DictType::DRF0 || dt == DictType::DRF1) continue;
+    const unsigned vi = rng.below(c.width);
+    unsigned ai = rng.below(c.width);
+    const CellRef victim = at(c, addr, vi);
+    CellRef agg;
+    switch (k++ % 3) {
+      case 0:  agg = at(c, addr - 1, ai); break;
+      case 1:  agg = at(c, addr + 1, ai); break;
+      default:
+        if (ai == vi) ai = (vi + 1) % c.width;
+        agg = at(c, addr, ai);
+        break;
+    }
+    Fault f;
+    switch (dt) {
+      case DictType::SA0:         f = Fault::stuck(victim, 0); break;
+      case DictType::SA1:         f = Fault::stuck(victim, 1); break;
+      case DictType::TF_UP:       f = Fault::transition(victim, true); break;
+      case DictType::TF_DOWN:     f = Fault::transition(victim, false); break;
+      case DictType::SOF:         f = Fault::stuck_open(victim); break;
+      case DictType::DRF0:        f = Fault::retention(victim, 0); break;
+      case DictType::DRF1:        f = Fault::retention(victim, 1); break;
+      case DictType::CFIN_RISE:   f = Fault::inversion(agg, true, victim); break;
+      case DictType::CFIN_FALL:   f = Fault::inversion(agg, false, victim); break;
+      case DictType::CFID_RISE_0: f = Fault::idempotent(agg, true, victim, 0); break;
+      case DictType::CFID_RISE_1: f = Fault::idempotent(agg, true, victim, 1); break;
+      case DictType::CFID_FALL_0: f = Fault::idempotent(agg, false, victim, 0); break;
+      case DictType::CFID_FALL_1: f = Fault::idempotent(agg, false, victim, 1); break;
+      case DictType::CFST_00:     f = Fault::state(agg, 0, victim, 0); break;
+      case DictType::CFST_01:     f = Fault::state(agg, 0, victim, 1); break;
+      case DictType::CFST_10:     f = Fault::state(agg, 1, victim, 0); break;
+      case DictType::CFST_11:     f = Fault::state(agg, 1, victim, 1); break;
+      case DictType::COUNT:       break;
+    }
+    v.push_back(DiagFault{mem, f});
+    addr += step;
+  }
+  return v;
+}
+
+rm::Element element(bool down, std::vector<rm::MarchOp> ops) {
+  rm::Element e;
+  e.down = down;
+  e.ops  = std::move(ops);
+  return e;
+}
+
+const rm::MarchOp kR0{false, 0};
+const rm::MarchOp kR1{false, 1};
+const rm::MarchOp kW0{true, 0};
+const rm::MarchOp kW1{true, 1};
+
+// Groups of one memory out of a run's prediction
+const MemoryPrediction* prediction_of(const DiagRun& r, unsigned mem) {
+  for (const MemoryPrediction& p : r.pred)
+    if (p.mem == mem) return &p;
+  return nullptr;
+}
+
+}  // namespace
+
+// =============================================================================
+// Dictionary tests: every fault type alone in its word
+// =============================================================================
+// March C- from the ROM in fault-analysis mode, three memories, random
+// backpressure; records against the model and the fault map against the faults
+CM_TEST(diag_march_c_fault_map, kTestTable, 4'000'000) {
+  std::vector<DiagFault> f;
+  for (unsigned mem : {0u, 2u, 11u}) {
+    const std::vector<DiagFault> v = dictionary_faults(h, mem);
+    f.insert(f.end(), v.begin(), v.end());
+  }
+  full_run(h, analysis_cfg((1u << 0) | (1u << 2) | (1u << 11)), f, true);
+}
+
+// The fault-analysis algorithm from the store, with the stuck-open faults that
+// only it separates
+CM_TEST(diag_fault_analysis_fault_map, kTestTable, 6'000'000) {
+  const rm::Algorithm alg = rm::fault_analysis_algorithm();
+  std::vector<DiagFault> f;
+  for (unsigned mem : {0u, 2u, 6u}) {
+    const std::vector<DiagFault> v = dictionary_faults(h, mem);
+    f.insert(f.end(), v.begin(), v.end());
+  }
+  full_run(h, analysis_cfg((1u << 0) | (1u << 2) | (1u << 6), &alg, 200), f, true);
+}
+
+// Retention faults under the pause elements of the fault-analysis algorithm,
+// few enough that the CAM never holds the test
+CM_TEST(diag_retention_fault_map, kTestTable, 6'000'000) {
+  const rm::Algorithm alg = rm::fault_analysis_algorithm();
+  std::vector<DiagFault> f;
+  for (unsigned mem : {0u, 2u, 6u}) {
+    const MemCfg& c = h.mem(mem);
+    const uint32_t q = c.words() / 4;
+    f.push_back(DiagFault{mem, Fault::retention(at(c, q, h.rng().below(c.width)), 0)});
+    f.push_back(DiagFault{mem, Fault::retention(at(c, 2 * q, h.rng().below(c.width)), 1)});
+    f.push_back(DiagFault{mem, Fault::stuck_open(at(c, 3 * q, h.rng().below(c.width)))});
+  }
+  const DiagRun r = full_run(h, analysis_cfg((1u << 0) | (1u << 2) | (1u << 6), &alg, 200), f, true);
+  for (const MemoryPrediction& p : r.pred)
+    h.check(p.partials == 0 && p.max_open < p.full_limit, "memory %u: CAM below its limit", p.mem);
+}
+
+// =============================================================================
+// Corner cases of the CAM
+// =============================================================================
+// Two failing reads of one address in an (r0,r0,w1) element give one record
+// with both mask bits; the (r1,w0,r0,r0) element gives read positions 1 and 2
+// where IO 1 holds 0, and position 0 alone where it holds 1
+CM_TEST(diag_double_read_one_record, kTestTable, 2'000'000) {
+  rm::Algorithm alg;
+  alg.elements = {element(false, {kW0}), element(false, {kR0, kR0, kW1}),
+                  element(true, {kR1, kW0, kR0, kR0})};
+  for (unsigned mem : {0u, 19u, 31u}) {
+    const MemCfg& c = h.mem(mem);
+    const uint32_t laddr = c.words() / 3;
+    const Fault f = Fault::stuck(at(c, laddr, 1), 1);
+    const DiagRun r = full_run(h, analysis_cfg(1u << mem, &alg), {DiagFault{mem, f}});
+    const MemoryPrediction* p = prediction_of(r, mem);
+    if (!h.check(p != nullptr, "memory %u predicted", mem)) continue;
+    std::vector<unsigned> e1(c.backgrounds(), 0), e2(c.backgrounds(), 0);
+    for (const Group& g : p->groups)
+      for (const Record& rec : g.records) {
+        h.check(rec.prow == f.victim.prow && rec.pcol == f.victim.pcol && !rec.partial,
+                "memory %u: whole record at the victim", mem);
+        const bool one = background_bit(g.pass, 1);
+        if (g.elem == 1) {
+          ++e1[g.pass];
+          h.check(!one && rec.mask == 0x3, "memory %u pass %u: (r0,r0,w1) record mask 0x%x", mem,
+                  g.pass, rec.mask);
+        }
+        if (g.elem == 2) {
+          ++e2[g.pass];
+          h.check(rec.mask == (one ? 0x1u : 0x6u),
+                  "memory %u pass %u: (r1,w0,r0,r0) record mask 0x%x", mem, g.pass, rec.mask);
+        }
+      }
+    for (unsigned k = 0; k < c.backgrounds(); ++k)
+      h.check(e1[k] == (background_bit(k, 1) ? 0u : 1u) && e2[k] == 1,
+              "memory %u pass %u: %u and %u records", mem, k, e1[k], e2[k]);
+  }
+}
+
+// Faults at the first and last logical address, seen by the up and the down
+// elements of March C- and of the fault-analysis algorithm
+CM_TEST(diag_first_last_address, kTestTable, 6'000'000) {
+  const rm::Algorithm fa = rm::fault_analysis_algorithm();
+  for (unsigned round = 0; round < 2; ++round)
+    for (unsigned mem : {2u, 19u}) {
+      const MemCfg& c = h.mem(mem);
+      const uint32_t last = c.words() - 1;
+      const std::vector<DiagFault> f = {
+          DiagFault{mem, Fault::stuck(at(c, 0, 0), 1)},
+          DiagFault{mem, Fault::stuck(at(c, last, c.width - 1), 0)},
+          DiagFault{mem, Fault::inversion(at(c, 1, 2), true, at(c, 0, 3))},
+          DiagFault{mem, Fault::idempotent(at(c, last - 1, 4), false, at(c, last, 5), 1)},
+          DiagFault{mem, Fault::transition(at(c, last, 6), true)}};
+      const DiagRun r = full_run(h, analysis_cfg(1u << mem, round ? &fa : nullptr), f);
+      const MemoryPrediction* p = prediction_of(r, mem);
+      if (!h.check(p != nullptr, "memory %u predicted", mem)) continue;
+      const CellRef first_cell = at(c, 0, 0);
+      const CellRef last_cell  = at(c, last, 0);
+      bool first_up = false, first_down = false, last_up = false, last_down = false;
+      for (const Group& g : p->groups) {
+        const bool down = r.exp.algorithm.elements[g.elem].down;
+        for (const Record& rec : g.records) {
+          if (rec.prow == first_cell.prow && rec.pcol == first_cell.pcol)
+            (down ? first_down : first_up) = true;
+          if (rec.prow == last_cell.prow && rec.pcol == last_cell.pcol)
+            (down ? last_down : last_up) = true;
+        }
+      }
+      h.check(first_up && first_down && last_up && last_down,
+              "memory %u: records of the first and last address in up and down elements", mem);
+    }
+}
+
+// The CAM fills in the middle of an element while reads are in flight and the
+// exporter is held: partial records, a paused test, and nothing lost once the
+// exporter runs again
+CM_TEST(diag_cam_fill_stalled_export, kTestTable, 8'000'000) {
+  const rm::Algorithm fa = rm::fault_analysis_algorithm();
+  for (unsigned mem : {31u, 0u, 19u}) {
+    const MemCfg& c = h.mem(mem);
+    std::vector<DiagFault> f;
+    const uint32_t base = c.words() / 4;
+    const unsigned run_len = 24;
+    for (uint32_t a = 0; a < run_len; ++a) {
+      f.push_back(DiagFault{mem, Fault::stuck(at(c, base + a, 3), 1)});
+      // A second bit of the same word fails the other read of the
+      // fault-analysis elements, so reads hit entries of a full CAM
+      if (a % 3 == 0) f.push_back(DiagFault{mem, Fault::stuck(at(c, base + a, 5), 0)});
+    }
+    for (unsigned round = 0; round < 2; ++round) {
+      Capture cap;
+      StreamDecoder dec(h.table());
+      DiagRun r = prepare(h, analysis_cfg(1u << mem, round ? &fa : nullptr), f);
+      const MemoryPrediction* p = prediction_of(r, mem);
+      h.check(p && p->partials > 0 && p->max_open == p->full_limit,
+              "memory %u: the model fills the CAM (limit %u)", mem, p ? p->full_limit : 0);
+      if (round) h.check(p && p->full_hits > 0, "memory %u: reads hit entries of a full CAM", mem);
+
+      // Exporter held from the start until well after the first failing
+      // element, then random
+      launch(h, r, cap, 1);
+      h.sink_ready(100, 0);
+      const uint64_t ops_before_fail =
+          uint64_t(c.words()) + uint64_t(r.exp.algorithm.elements[1].ops.size()) * base;
+      const uint64_t hold = ops_before_fail + 6000;
+      const uint64_t hold_end = r.start + hold;
+      while (h.now() < hold_end && !h.done_pin()) h.cycle();
+      uint64_t last_op = 0;
+      for (const BusOp& b : h.bus_log())
+        if (b.where < 0) last_op = std::max(last_op, b.cycle);
+      h.check(cap.nibbles.empty(), "memory %u: nothing transferred while ready is low", mem);
+      h.check(last_op + 2000 < hold_end,
+              "memory %u: test paused while the exporter is held (last operation at %llu, hold "
+              "ends at %llu)",
+              mem, (unsigned long long)last_op, (unsigned long long)hold_end);
+      r.ready_pct = 20 + h.rng().below(60);
+      h.sink_ready(100, r.ready_pct);
+      finish(h, r, cap);
+      h.on_sample = nullptr;
+      compare_run(h, r, cap, dec);
+    }
+  }
+}
+
+// The algorithm source changes between runs: the element markers and masks
+// follow the algorithm of each run
+CM_TEST(diag_algorithm_switch, kTestTable, 4'000'000) {
+  const rm::Algorithm fa = rm::fault_analysis_algorithm();
+  const MemCfg& c = h.mem(2);
+  const std::vector<DiagFault> f = {DiagFault{2, Fault::stuck(at(c, 77, 4), 1)},
+                                    DiagFault{2, Fault::stuck(at(c, 300, 9), 0)}};
+  const rm::Algorithm* order[] = {&fa, nullptr, &fa, nullptr};
+  for (const rm::Algorithm* alg : order) {
+    h.note("run with %s", alg ? "the fault-analysis program" : "the ROM");
+    full_run(h, analysis_cfg(1u << 2, alg), f);
+  }
+}
+
+// =============================================================================
+// Modes
+// =============================================================================
+// Production mode exports nothing and counts no record, with failing memories
+CM_TEST(diag_production_no_export, kTestTable, 3'000'000) {
+  std::vector<DiagFault> f;
+  for (unsigned mem : {0u, 2u, 11u}) {
+    const MemCfg& c = h.mem(mem);
+    f.push_back(DiagFault{mem, Fault::stuck(at(c, 5, 1), 1)});
+    f.push_back(DiagFault{mem, Fault::transition(at(c, c.words() - 3, 0), false)});
+  }
+  rm::RunCfg cfg = analysis_cfg((1u << 0) | (1u << 2) | (1u << 11));
+  cfg.analysis_mode = false;
+  Capture cap;
+  DiagRun r = prepare(h, cfg, f);
+  h.check(r.groups.empty() && r.exp.fail_cnt > 0, "model: failing reads and no records");
+  launch(h, r, cap);
+  finish(h, r, cap);
+  h.on_sample = nullptr;
+  h.check(cap.valid_cycles == 0, "export valid never high (%llu cycles)",
+          (unsigned long long)cap.valid_cycles);
+  check_counters(h, r, 0);
+  h.expect_eq(r.result0, r.exp.result_reg(0), "RESULT0");
+}
+
+// Repair and spare testing in fault-analysis mode: spare and verify passes
+// fail too, count in FAIL_CNT, and never reach the stream
+CM_TEST(diag_spare_and_verify_not_exported, kTestTable, 6'000'000) {
+  std::vector<DiagFault> f;
+  for (unsigned mem : {0u, 2u}) {
+    const MemCfg& c = h.mem(mem);
+    CellRef spare_cell;
+    spare_cell.spare_row = 1;
+    spare_cell.pcol      = c.cols() - 1;
+    spare_cell.bit       = c.width / 2;
+    CellRef spare_column = at(c, c.words() / 2, 0);
+    spare_column.bit     = c.width + 1;
+    f.push_back(DiagFault{mem, Fault::stuck(at(c, c.words() / 3, 1), 1)});
+    f.push_back(DiagFault{mem, Fault::stuck(spare_cell, 0)});
+    f.push_back(DiagFault{mem, Fault::stuck(spare_column, 1)});
+  }
+  rm::RunCfg cfg = analysis_cfg((1u << 0) | (1u << 2));
+  cfg.repair_en = true;
+  cfg.spare_en  = true;
+  const DiagRun r = full_run(h, cfg, f);
+  for (unsigned mem : {0u, 2u}) {
+    const rm::MemRun& m = r.exp.mems[mem];
+    const bool verified =
+        std::find(m.phases.begin(), m.phases.end(), rm::Phase::VERIFY) != m.phases.end();
+    h.check(m.spare_fails > 0 && m.main_fails > 0 && verified,
+            "memory %u: model fails in main and spare passes (%llu, %llu), verify %d", mem,
+            (unsigned long long)m.main_fails, (unsigned long long)m.spare_fails, int(verified));
+  }
+}
+
+// Every memory of the table in one run: groups follow the memory order
+CM_TEST(diag_every_memory, kTestTable, 8'000'000) {
+  std::vector<DiagFault> f;
+  uint32_t mask = 0;
+  for (unsigned mem : h.present()) {
+    const MemCfg& c = h.mem(mem);
+    mask |= 1u << mem;
+    f.push_back(DiagFault{mem, Fault::stuck(at(c, c.words() / 2, c.width / 2), 1)});
+    f.push_back(DiagFault{mem, Fault::state(at(c, 7, 0), 1, at(c, 8, c.width - 1), 0)});
+  }
+  const DiagRun r = full_run(h, analysis_cfg(mask), f);
+  unsigned last_mem = 0;
+  bool ordered = true;
+  for (const Group& g : r.groups) {
+    ordered = ordered && g.mem >= last_mem;
+    last_mem = g.mem;
+  }
+  h.check(ordered && r.pred.size() == h.present().size(), "groups in memory order");
+}
+
+// =============================================================================
+// Reset and abort
+// =============================================================================
+// A fault-rich run to cut in mid-group
+std::vector<DiagFault> busy_faults(Harness& h, unsigned mem, unsigned n) {
+  const MemCfg& c = h.mem(mem);
+  std::vector<DiagFault> f;
+  for (unsigned k = 0; k < n; ++k) {
+    const uint32_t a = h.rng().below(c.words());
+    f.push_back(DiagFault{mem, k % 2 ? Fault::stuck(at(c, a, h.rng().below(c.width)), int(k % 4 == 1))
+                                     : Fault::transition(at(c, a, h.rng().below(c.width)), k % 4 == 0)});
+  }
+  return f;
+}
+
+// Runs until a group is in flight with at least three nibbles sent
+bool reach_mid_group(Harness& h, const DiagRun& r, Capture& cap) {
+  const uint64_t limit = h.now() + run_limit(h, r);
+  while (h.now() < limit && !h.done_pin()) {
+    if (cap.in_group && cap.group_nibbles >= 3 && h.top()->exp_valid_o) return true;
+    h.cycle();
+  }
+  return false;
+}
+
+// Controller reset with a group in flight, then a new run: the receiver drops
+// the cut group and loses none of the new run
+CM_TEST(diag_reset_during_export, kTestTable, 8'000'000) {
+  const rm::Algorithm fa = rm::fault_analysis_algorithm();
+  for (unsigned round = 0; round < 2; ++round) {
+    const unsigned mem = round ? 6u : 2u;
+    Capture cap;
+    StreamDecoder dec(h.table());
+
+    DiagRun a = prepare(h, analysis_cfg(1u << mem, round ? &fa : nullptr), busy_faults(h, mem, 30));
+    launch(h, a, cap);
+    if (!h.check(reach_mid_group(h, a, cap), "run reaches a group in flight")) return;
+    // A reset input falling in the clock-high phase still lets the current
+    // cycle transfer, so the cut is counted once the reset is in
+    cap.monitor.allow_cut();
+    h.set_rst(false, round == 1);
+    h.cycle(5);
+    const size_t at_reset = cap.nibbles.size();
+    const unsigned cut_after = cap.in_group ? cap.group_nibbles : 0;
+    h.set_rst(true);
+    h.cycle(6);
+    h.check(!h.top()->exp_valid_o, "export valid low after the reset");
+    h.check(cut_after > 0, "the reset cut a group after %u nibbles", cut_after);
+
+    // Groups completed before the reset are the model's first groups
+    for (size_t i = a.first_nibble; i < cap.nibbles.size(); ++i) dec.push(cap.nibbles[i]);
+    h.check(dec.in_group() == (cut_after > 0) && dec.pending_nibbles() == cut_after,
+            "decoder holds the %u nibbles of the cut group", cut_after);
+    compare_groups(h, dec.groups(), a.groups, 0, dec.groups().size(), "before the reset");
+    h.cycle(50);
+    h.check(cap.nibbles.size() == at_reset, "no transfer between the reset and the new run");
+
+    DiagRun b = prepare(h, analysis_cfg((1u << mem) | (1u << 0), round ? nullptr : &fa),
+                        busy_faults(h, mem, 12));
+    launch(h, b, cap);
+    finish(h, b, cap);
+    h.on_sample = nullptr;
+    compare_run(h, b, cap, dec, cut_after > 0 ? 1 : 0);
+  }
+}
+
+// Abort with the sink's ready held low in mid-group: valid falls without a
+// transfer, the run ends within 24 cycles, and the next run is whole
+CM_TEST(diag_abort_ready_low_mid_group, kTestTable, 8'000'000) {
+  const rm::Algorithm fa = rm::fault_analysis_algorithm();
+  for (unsigned round = 0; round < 2; ++round) {
+    const unsigned mem = round ? 19u : 11u;
+    Capture cap;
+    StreamDecoder dec(h.table());
+
+    DiagRun a = prepare(h, analysis_cfg(1u << mem, round ? &fa : nullptr), busy_faults(h, mem, 30));
+    launch(h, a, cap);
+    if (!h.check(reach_mid_group(h, a, cap), "run reaches a group in flight")) return;
+    h.sink_ready(100, 0);
+    h.cycle(4 + h.rng().below(8));
+    h.check(h.top()->exp_valid_o, "valid held while ready is low");
+    const size_t held = cap.nibbles.size();
+    cap.monitor.allow_cut();
+    const ApbResult w = h.apb_write(reg::CMD, reg::CMD_ABORT);
+    h.check(!w.err, "ABORT write accepted");
+    uint64_t done_at = 0;
+    for (unsigned i = 0; i <= 24 && !done_at; ++i) {
+      if (h.done_pin()) done_at = h.now();
+      else h.cycle();
+    }
+    h.check(done_at && done_at - w.end_cycle <= 24, "done %llu cycles after the abort write",
+            (unsigned long long)(done_at ? done_at - w.end_cycle : 0));
+    h.check(!h.top()->exp_valid_o, "export valid low once the run is aborted");
+    h.check(cap.nibbles.size() == held, "no transfer while ready is low");
+    const uint32_t st = h.rd(reg::STATUS);
+    h.check((st & reg::ST_ABORTED) && (st & reg::ST_DONE) && !(st & reg::ST_BUSY),
+            "STATUS 0x%08x after the abort", st);
+    h.sink_ready(100, 50);
+    h.cycle(60);
+    h.check(cap.nibbles.size() == held, "nothing exported after the abort");
+    h.check(cap.monitor.cuts() >= 1, "the group in flight was cut");
+
+    for (size_t i = a.first_nibble; i < cap.nibbles.size(); ++i) dec.push(cap.nibbles[i]);
+    h.check(dec.in_group(), "the cut group has no last nibble");
+    compare_groups(h, dec.groups(), a.groups, 0, dec.groups().size(), "before the abort");
+
+    DiagRun b = prepare(h, analysis_cfg(1u << mem, round ? nullptr : &fa), busy_faults(h, mem, 12));
+    launch(h, b, cap);
+    finish(h, b, cap);
+    h.on_sample = nullptr;
+    compare_run(h, b, cap, dec, 1);
+  }
+}
+
+// =============================================================================
+// Random fault maps
+// =============================================================================
+// Every type but retention, which random maps under backpressure cannot keep
+// in step with the model (see dictionary_faults)
+Fault random_diag_fault(Rng& r, const MemCfg& c) {
+  auto any_cell = [&](bool spare_ok) {
+    CellRef x = cell_of(c, r.below(c.words()), r.below(c.width));
+    if (spare_ok && r.chance(10)) x.bit = c.width + r.below(2);
+    return x;
+  };
+  auto near = [&](const CellRef& v) {
+    CellRef a = v;
+    a.pcol = r.below(c.cols());
+    a.bit  = r.below(c.width);
+    if (a == v) a.bit = (a.bit + 1) % c.width;
+    return a;
+  };
+  const CellRef v = any_cell(false);
+  switch (r.below(10)) {
+    case 0: return Fault::stuck(any_cell(true), 0);
+    case 1: return Fault::stuck(any_cell(true), 1);
+    case 2: return Fault::transition(any_cell(true), true);
+    case 3: return Fault::transition(any_cell(true), false);
+    case 4: return Fault::stuck_open(v);
+    case 5: return Fault::decoder(v, any_cell(false), r.chance(50));
+    case 6: return Fault::inversion(near(v), r.chance(50), v);
+    case 7: return Fault::idempotent(near(v), r.chance(50), v, int(r.below(2)));
+    case 8: return Fault::state(any_cell(false), int(r.below(2)), v, int(r.below(2)));
+    default: return Fault::stuck(v, int(r.below(2)));
+  }
+}
+
+// Random maps on random memories with March C-, the fault-analysis algorithm
+// and a double-read program, random backpressure in every run
+CM_TEST(diag_random_maps, kTestTable, 30'000'000) {
+  Rng r(h.seed() ^ 0xd1a6ull);
+  const rm::Algorithm fa = rm::fault_analysis_algorithm();
+  rm::Algorithm dbl;
+  dbl.elements = {element(false, {kW1}), element(true, {kR1, kR1, kW0, kR0}),
+                  element(false, {kR0, kW1, kR1, kR1, kW0})};
+  const rm::Algorithm* algs[] = {nullptr, &fa, &dbl};
+  const unsigned mems[] = {0u, 2u, 6u, 11u, 19u};
+  for (unsigned round = 0; round < 6; ++round) {
+    uint32_t mask = 0;
+    std::vector<DiagFault> f;
+    for (unsigned m : mems) {
+      if (r.chance(50)) continue;
+      mask |= 1u << m;
+      const unsigned n = r.below(round < 3 ? 8 : 60);
+      for (unsigned k = 0; k < n; ++k) f.push_back(DiagFault{m, random_diag_fault(r, h.mem(m))});
+    }
+    if (!mask) mask = 1u << 2;
+    const rm::Algorithm* alg = algs[r.below(3)];
+    h.note("round %u: mask 0x%x, %zu faults, %s", round, mask, f.size(),
+           alg ? alg->describe().c_str() : "ROM");
+    const unsigned before = h.errors();
+    full_run(h, analysis_cfg(mask, alg, 64 + r.below(100)), f);
+    if (h.errors() != before) {
+      for (const DiagFault& x : f) h.note("  memory %u: %s", x.mem, x.fault.describe().c_str());
+      break;
+    }
+  }
+}
+
+// A sample of chip memories, wide and deep, behind bus stages
+CM_TEST(diag_chip_sample, kChipTable, 12'000'000) {
+  Rng r(h.seed() ^ 0xc41bull);
+  std::vector<DiagFault> f;
+  uint32_t mask = 0;
+  for (unsigned m : {1u, 16u, 27u}) {
+    mask |= 1u << m;
+    for (unsigned k = 0; k < 20; ++k) f.push_back(DiagFault{m, random_diag_fault(r, h.mem(m))});
+  }
+  full_run(h, analysis_cfg(mask), f);
+}
