@@ -15,7 +15,7 @@ LINT_WAIVERS    := rtl/cm_lint_waivers.vlt
 SLANG_WAIVERS   := -Wno-unused-package-parameter -Wno-unused-package-subroutine \
                    -Wno-unused-package-typedef
 
-.PHONY: all lint elab test mutants synth clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint elab test mutants clean $(addprefix lint-,$(BUILDS))
 
 all: lint elab test
 
@@ -42,7 +42,20 @@ elab:
 # =============================================================================
 # Tests
 # =============================================================================
+# Top-level tests on the test and chip tables, sequencer bench, model and
+# decoder self-checks, compression ratio, and the analyzer bench with its
+# repair rate
 include dv/dv.mk
+include dv/diag.mk
+include dv/bira/bira.mk
+
+test: dv-test bira
+
+# =============================================================================
+# Formal proofs and synthesis
+# =============================================================================
+-include dv/formal/formal.mk
+-include syn/synth.mk
 
 # =============================================================================
 # Mutants
