@@ -409,8 +409,7 @@ void check_registers(Harness& h, const Outcome& out, const Options& opt) {
 }
 
 // Everything the model predicts
-bool compare_all(Harness& h, const rm::RunCfg& cfg, const Outcome& out,
-                 const Options& opt = Options()) {
+bool compare_all(Harness& h, const Outcome& out, const Options& opt = Options()) {
   const unsigned before = h.errors();
   check_registers(h, out, opt);
   compare_bus(h, out);
@@ -554,7 +553,7 @@ void fault_alone(Harness& h, unsigned mem, const Fault& f, int theory_detects) {
   if (theory_detects >= 0)
     h.check(detected == bool(theory_detects), "March C- theory: %s %s", f.describe().c_str(),
             theory_detects ? "detected" : "not detected");
-  compare_all(h, cfg, out);
+  compare_all(h, out);
 }
 
 // =============================================================================
@@ -563,14 +562,14 @@ void fault_alone(Harness& h, unsigned mem, const Fault& f, int theory_detects) {
 CM_TEST(march_rom_test_table_small, kTestTable, 1'500'000) {
   const rm::RunCfg cfg = rom_cfg((1u << 0) | (1u << 2) | (1u << 11));
   const Outcome out = march_run(h, cfg, {});
-  compare_all(h, cfg, out);
+  compare_all(h, out);
   check_bounds(h, out, h.verbose);
 }
 
 CM_TEST(march_rom_test_table_large, kTestTable, 3'000'000) {
   const rm::RunCfg cfg = rom_cfg((1u << 6) | (1u << 19) | (1u << 31));
   const Outcome out = march_run(h, cfg, {});
-  compare_all(h, cfg, out);
+  compare_all(h, out);
   check_bounds(h, out, h.verbose);
 }
 
@@ -578,7 +577,7 @@ CM_TEST(march_rom_chip_sample, kChipTable, 3'000'000) {
   const rm::RunCfg cfg = rom_cfg((1u << 1) | (1u << 3) | (1u << 22) | (1u << 23) | (1u << 24) |
                                  (1u << 27));
   const Outcome out = march_run(h, cfg, {});
-  compare_all(h, cfg, out);
+  compare_all(h, out);
   check_bounds(h, out, h.verbose);
 }
 
@@ -586,14 +585,14 @@ CM_TEST(march_rom_chip_sample, kChipTable, 3'000'000) {
 CM_TEST(march_cycle_bounds, kChipTable, 3'000'000) {
   const rm::RunCfg cfg = rom_cfg((1u << 0) | (1u << 10) | (1u << 16));
   const Outcome out = march_run(h, cfg, {});
-  compare_all(h, cfg, out);
+  compare_all(h, out);
   check_bounds(h, out, true);
 }
 
 CM_TEST(march_cycle_bounds_test_table, kTestTable, 1'500'000) {
   const rm::RunCfg cfg = rom_cfg((1u << 0) | (1u << 19));
   const Outcome out = march_run(h, cfg, {});
-  compare_all(h, cfg, out);
+  compare_all(h, out);
   check_bounds(h, out, true);
 }
 
@@ -685,14 +684,14 @@ CM_TEST(fault_first_last_address, kTestTable, 3'000'000) {
     const rm::RunCfg rom = rom_cfg(1u << mem);
     const Outcome a = march_run(h, rom, faults);
     h.check(a.exp.mems[mem].result == rm::Result::FAIL, "model detects the faults");
-    compare_all(h, rom, a);
+    compare_all(h, a);
 
     for (const char* f : {"march_c_minus_fast_row.uc", "order_step_mix.uc"}) {
       rm::Program p;
       if (!load_case(h, f, p)) continue;
       const rm::RunCfg st = store_cfg(1u << mem, p);
       const Outcome b = march_run(h, st, faults);
-      compare_all(h, st, b);
+      compare_all(h, b);
     }
   }
 }
@@ -720,7 +719,7 @@ CM_TEST(march_spare_cells, kTestTable, 6'000'000) {
   rm::RunCfg cfg = rom_cfg(1u << mem);
   cfg.spare_en = true;
   const Outcome base = march_run(h, cfg, {trigger});
-  compare_all(h, cfg, base);
+  compare_all(h, base);
   h.check(base.exp.mems[mem].spare_run, "spare passes run after a failing main read");
   const uint64_t base_spare = base.exp.mems[mem].spare_fails;
 
@@ -732,7 +731,7 @@ CM_TEST(march_spare_cells, kTestTable, 6'000'000) {
             (unsigned long long)base_spare);
     h.check(out.exp.mems[mem].main_fails == base.exp.mems[mem].main_fails,
             "%s: not seen in the main passes", sf.fault.describe().c_str());
-    compare_all(h, cfg, out);
+    compare_all(h, out);
   }
 }
 
@@ -749,7 +748,7 @@ CM_TEST(march_spare_register, kTestTable, 2'000'000) {
   opt.compare_spare = true;
   const Outcome out = march_run(h, cfg, faults, opt);
   h.expect_eq(out.exp.spare_bits, 0x2u | 0x4u, "model SPARE (spare row 1, spare column 0)");
-  compare_all(h, cfg, out, opt);
+  compare_all(h, out, opt);
 }
 
 // =============================================================================
@@ -767,13 +766,13 @@ void latency_test(Harness& h, std::vector<unsigned> mems) {
   }
   const rm::RunCfg rom = rom_cfg(mask);
   const Outcome a = march_run(h, rom, faults);
-  compare_all(h, rom, a);
+  compare_all(h, a);
 
   rm::Program p;
   if (load_case(h, "double_read.uc", p)) {
     const rm::RunCfg st = store_cfg(mask, p);
     const Outcome b = march_run(h, st, faults);
-    compare_all(h, st, b);
+    compare_all(h, b);
     unsigned back_to_back = 0;
     for (size_t i = 1; i < b.bus.size(); ++i)
       back_to_back += b.bus[i].cmd == Cmd::READ && b.bus[i - 1].cmd == Cmd::READ &&
@@ -798,7 +797,7 @@ CM_TEST(march_stage, kChipTable, 3'000'000) {
   }
   const rm::RunCfg cfg = rom_cfg(mask);
   const Outcome out = march_run(h, cfg, faults);
-  compare_all(h, cfg, out);
+  compare_all(h, out);
 }
 
 // =============================================================================
@@ -813,7 +812,7 @@ void program_run(Harness& h, const char* file, uint32_t mask, uint32_t pause,
   const Outcome out = march_run(h, cfg, faults);
   h.check(rm::error_name(out.exp.error) == expect, "%s: model %s, file expects %s", file,
           rm::error_name(out.exp.error), expect.c_str());
-  compare_all(h, cfg, out);
+  compare_all(h, out);
 }
 
 CM_TEST(ucode_march_c_minus, kTestTable, 1'500'000) {
@@ -851,7 +850,7 @@ CM_TEST(ucode_pause_retention, kTestTable, 3'000'000) {
     const bool detected = out.exp.mems[0].main_fails > 0;
     h.check(detected == (pause >= 64), "pause %u: model %s the retention fault", pause,
             detected ? "detects" : "misses");
-    compare_all(h, cfg, out);
+    compare_all(h, out);
   }
 }
 
@@ -973,7 +972,7 @@ CM_TEST(fault_random_maps, kTestTable, 12'000'000) {
     h.note("round %u: mask 0x%x, %zu faults, %s, spare %d", round, mask, faults.size(),
            prog ? prog : "ROM", int(cfg.spare_en));
     const Outcome out = march_run(h, cfg, faults);
-    if (!compare_all(h, cfg, out)) {
+    if (!compare_all(h, out)) {
       for (const Inject& f : faults)
         h.note("  memory %u: %s", f.mem, f.fault.describe().c_str());
       break;
@@ -995,7 +994,7 @@ CM_TEST(repair_single_cell, kTestTable, 2'000'000) {
   opt.compare_sig   = true;
   const Outcome out = march_run(h, cfg, {Inject{0, Fault::stuck(cell(c, 33, 0, 4), 1)}}, opt);
   h.check(out.exp.mems[0].result == rm::Result::REPAIRED, "model repairs a single cell");
-  compare_all(h, cfg, out, opt);
+  compare_all(h, out, opt);
   const rm::MemRun& m = out.exp.mems[0];
   const std::vector<rm::Cell> cells = {rm::Cell{c.phys_row(33), 4}};
   h.check(rm::repair_covers(c, m.repair, cells, {}, {}), "model repair covers the cell");
@@ -1019,7 +1018,7 @@ CM_TEST(repair_unrepairable_columns, kTestTable, 2'000'000) {
   const Outcome out = march_run(h, cfg, faults, opt);
   h.check(out.exp.mems[0].result == rm::Result::FAIL && !out.exp.mems[0].repair_loaded,
           "model reports the memory unrepairable");
-  compare_all(h, cfg, out, opt);
+  compare_all(h, out, opt);
   check_repair_bound(h, out, 0);
 }
 
@@ -1036,7 +1035,7 @@ CM_TEST(repair_wordline_bitline, kTestTable, 2'000'000) {
   opt.compare_sig   = true;
   const Outcome out = march_run(h, cfg, faults, opt);
   h.check(out.exp.mems[2].result == rm::Result::REPAIRED, "model repairs a wordline and a bitline");
-  compare_all(h, cfg, out, opt);
+  compare_all(h, out, opt);
   check_repair_bound(h, out, 2);
 }
 

@@ -1,0 +1,51 @@
+// =============================================================================
+// cm_bira_refmodel.cpp : reference analyzer result on one fault map
+// =============================================================================
+
+#include "cm_bira_model.h"
+#include "cm_ref_model.h"
+
+namespace bira {
+
+RefResult reference_analysis(const FaultMap& map, const std::vector<FailRead>& reads) {
+  const Shape& sh = map.shape;
+  cm::MemCfg c;
+  c.present   = true;
+  c.addr_bits = sh.addr_bits;
+  c.col_bits  = sh.col_bits;
+  c.width     = sh.width;
+  c.latency   = sh.latency;
+  c.stages    = sh.stages;
+  c.row_swap  = sh.row_swap;
+  c.row_xor   = sh.row_xor;
+  c.col_xor   = sh.col_xor;
+  c.name      = sh.name;
+
+  std::vector<cm::ref::FailRead> fails;
+  for (const FailRead& r : reads) {
+    cm::ref::FailRead f;
+    f.run   = cm::ref::RunKind(unsigned(r.run));
+    f.pass  = r.bkg;
+    f.elem  = r.elem;
+    f.laddr = r.laddr;
+    f.prow  = r.prow;
+    f.pcol  = sh.phys_mux(r.laddr & (sh.muxes() - 1));
+    for (unsigned io : r.ios) f.syndrome[io / 64] |= 1ull << (io % 64);
+    fails.push_back(f);
+  }
+
+  const cm::ref::AnalysisResult a = cm::ref::analyze_memory(c, fails);
+  RefResult out;
+  out.repairable = a.repairable;
+  out.bad_spares = a.bad_spares;
+  out.reason     = a.reason;
+  for (unsigned k = 0; k < 2; k++) {
+    out.row_used |= a.row_used[k] ? 1u << k : 0u;
+    out.row[k]    = a.row[k];
+    out.io_used  |= a.io_used[k] ? 1u << k : 0u;
+    out.io[k]     = a.io[k];
+  }
+  return out;
+}
+
+}  // namespace bira
