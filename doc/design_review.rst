@@ -12,101 +12,215 @@ Cornelian-MBIST design review
 The architecture was reviewed before any design work, and every later change
 to it was reviewed again before it was built. Reviewers worked concrete
 cases through the plan and reported only faults they could show. Each row
-below gives the failing case, its severity, the fix, and the test or run
-that covers it. A test named here is in the test suite of the project; a row
-whose unit is not built yet names the unit whose tests will cover it.
+gives the failing case, its severity, the fix, and the test or run that
+covers it. Tests without a prefix are top-level tests of ``make test``;
+analyzer and sequencer bench tests are named as such and also run in
+``make test``.
 
 2 Findings on the architecture
 ==============================
 
 The findings on the first plan are listed below.
 
-.. table:: Architecture findings
+.. list-table:: Architecture findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
 
-   ===== ======================================================== ======== ========================================================= ==========================================
-   No.   Failing case                                             Severity Fix                                                       Covered by
-   ===== ======================================================== ======== ========================================================= ==========================================
-   A1    Latency 3 behind the registered bus returns in 5         High     Table holds latency and stage cycles; round trip          ``march_latency_*``, ``march_stage``
-         cycles, but the delay line assumed 1 to 3                         L + 2 + S, delay line and credit sized for 8
-   A2    One stuck cell failing in two elements was stored as     High     Analyzer drops cells already stored or covered; CAM       Analyzer: ``three_isolated_cells``;
-         two cells; two fails in one element opened two entries            match includes the write in flight                        CAM tests (not built yet)
-   A3    Bad wordline plus bad bitline marked all four spares     High     Two failing positions and overflow per spare; an order    Analyzer: ``wordline_bitline``,
-         bad                                                               fails only on a position it does not remove               ``two_wordlines_one_cell``
-   A4    A later run with repair disabled, aborted or reset       High     Functional repair register written only by repair load,   ``reset_repair_survives_*``
-         overwrote the loaded repair                                       cleared only by collar reset; test mode uses an override
-   A5    Ninth cell overflowed a store of 8 although its row      Medium   Must-repair decided from counters plus incoming cells     Analyzer: ``ninth_cell_must_repair``,
-         became must-repair                                                before storing                                            ``two_cells_into_seven``
-   A6    Spare column cell in row 1 and spare row cell in         High     Two spare runs, the second on rows 0 to 3 with the        ``march_spare_cells``; analyzer
-         column W-1 never read                                             placements moved; repair forces the spare pass            spare-record tests
-   A7    Reset after six nibbles; receiver joined two runs'       High     First and last flags; a cut group has no last             Exporter tests (not built yet)
-         records
-   A8    Abort waited for a stalled record and never ended        High     Abort cuts the group and withdraws the signature          ``abort_*``; exporter and signature
-                                                                                                                                     tests (not built yet)
-   A9    Must-repair cascade lost summaries of reads in flight    High     Summary queue of 12 and the read credit                   Analyzer: ``cascade_in_flight``
-   A10   Record header of 40 bits gave R of 74 to 87%             High     Element markers carry the shared fields; records carry    R measurement (not built yet)
-                                                                           only type, partial, address, mask and syndrome
-   A11   Fault-free run over the B(10N + 4) allowance; signature  High     Spare pass only after a fail; turnaround at most 2;       ``march_cycle_bounds``
-         wait unbounded                                                    signature only for a memory that needed repair
-   ===== ======================================================== ======== ========================================================= ==========================================
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Latency 3 behind the registered bus returns in 5 cycles, but the delay line assumed 1 to 3, so every read is compared with the previous operation's data.
+     - High
+     - The table holds the latency and the stage cycles; the round trip is L + 2 + S, and the delay line and the credit are sized for 8.
+     - ``march_latency_1``, ``march_latency_2``, ``march_latency_3``, ``chip_staged_memories_run``
+   * - A2
+     - One stuck cell failing in two elements was stored as two cells and took two spares; two fails at one address in one element opened two CAM entries.
+     - High
+     - The analyzer drops cells already stored or covered; the CAM match includes the write in flight.
+     - Analyzer bench ``three_isolated_cells``; ``diag_double_read_one_record``
+   * - A3
+     - A bad wordline plus a bad bitline marked all four spares bad in the spare pass.
+     - High
+     - Each spare keeps two failing positions and an overflow flag; a candidate fails only on a position it does not cover.
+     - Analyzer bench ``wordline_and_bitline``, ``two_wordlines_and_a_cell``; ``repair_wordline_bitline``
+   * - A4
+     - A later run with repair disabled, aborted or reset overwrote the repair register, and functional reads of the repaired row failed.
+     - High
+     - The functional repair register is written only by a repair load and cleared only by the collar reset; test mode uses an override.
+     - ``reset_repair_survives_run_abort_reset``
+   * - A5
+     - Eight stored cells, then a ninth whose row becomes must-repair, overflowed the store of 8.
+     - Medium
+     - Must-repair is decided from the counters plus the incoming cells before anything is stored.
+     - Analyzer bench ``eight_stored_then_row_must_repair``, ``one_read_two_cells_onto_seven``
+   * - A6
+     - A spare-column cell in row 1 and a spare-row cell in column W-1 were never read; repair could be enabled with the spare pass off.
+     - High
+     - Two spare passes, the second on logical rows 0 to 3 with the placements moved; repair forces the spare passes.
+     - ``march_spare_cells``; analyzer bench ``spare_cells_seen_in_pass_b``
+   * - A7
+     - A reset after six nibbles of a record made the receiver join two runs' records.
+     - High
+     - First and last flags; a cut group has no last flag and is dropped at the next first.
+     - ``diag_reset_during_export``
+   * - A8
+     - With ready held low in mid-record, abort waited for the record and never ended; the signature port had the same hang.
+     - High
+     - Abort cuts the group in flight and withdraws the signature offer within 24 cycles.
+     - ``abort_each_phase_24_cycles``, ``signature_withdrawn_by_abort``, ``export_cut_by_abort``, ``diag_abort_ready_low_mid_group``
+   * - A9
+     - A must-repair cascade of several cycles lost the summaries of reads in flight.
+     - High
+     - A summary queue of 12 and a read credit counting queued summaries plus reads in flight.
+     - Analyzer bench ``cascade_back_to_back_dense``, ``cascade_back_to_back_march``
+   * - A10
+     - A record header of about 40 bits gave R of 74 to 87% for address and March syndrome.
+     - High
+     - Element markers carry the shared fields; fault records carry type, partial flag, address, mask and syndrome only.
+     - ``make ratio``
+   * - A11
+     - A fault-free run exceeded the 10N + 4 per element allowance; the signature wait left even fault-free runs unbounded.
+     - High
+     - Spare passes only after a fail, turnaround of at most 2 cycles, signature only for a memory that needed repair.
+     - ``march_cycle_bounds_test_table``, ``signature_offered_for_repair_only``
 
 3 Findings on the second reading of the plan
 ============================================
 
 A second reading of the plan and requirements gave the cases below.
 
-.. table:: Second-reading findings
+.. list-table:: Second-reading findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
 
-   ===== ======================================================== ======== ========================================================= ==========================================
-   No.   Failing case                                             Severity Fix                                                       Covered by
-   ===== ======================================================== ======== ========================================================= ==========================================
-   B1    A dead spare column behind a must-repair IO never        High     Spare-pass summaries ignore repair marks and report only  Analyzer: ``dead_spare_column``;
-         showed in the summary and was used for repair                     IOs that read a spare cell                                comparator in ``march_spare_cells``
-   B2    Spares tested with the solid background only; a          High     Spare passes run the selected algorithm with every        ``march_spare_cells``; repair tests
-         coupling fault in a spare row passed, and the repaired            background; verify passes through the functional repair   (analyzer not wired yet)
-         memory was never tested again                                     before a repair is reported
-   B3    An asynchronous reset cleared the memory ID before       High     Controller, collar and stage resets are taken through     ``reset_between_edges``
-         test enable, so another collar decoded a test write               clocked flops and change at one edge
-   B4    The fuse controller could not restore a repair at        High     Fuse input port sends repair loads with test enable       ``fuse_load_*``
-         power-up                                                          clear
-   B5    Both spare rows must-repair and one spare row with a     Medium   Used spares bring their failing positions as conditions;  Analyzer: ``spare_row_defect``
-         single defect: repair rejected                                    spare identities are enumerated
-   ===== ======================================================== ======== ========================================================= ==========================================
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A dead spare column behind a must-repair IO never showed in the summary and was used for repair.
+     - High
+     - Spare-pass summaries report only the IOs that read a spare cell and ignore repair marks.
+     - Analyzer bench ``dead_spare_column_behind_must_repair_io``; ``march_spare_cells``
+   * - B2
+     - Spares were tested with the solid background only, so a coupling fault in a spare row passed, and the repaired memory was never tested again.
+     - High
+     - Spare passes run the selected algorithm with every background; verify passes through the functional repair come before a repair is reported.
+     - ``repair_single_cell``, ``repair_wordline_bitline``; sequencer bench ``verify_fails``
+   * - B3
+     - An asynchronous reset cleared the memory ID before test enable, so another collar could decode a test write.
+     - High
+     - Controller, collar and stage resets are taken through clocked flops, so the bus flops change at one edge.
+     - ``reset_between_edges``
+   * - B4
+     - The fuse controller had no way to restore a repair at power-up.
+     - High
+     - A fuse input port sends repair loads with test enable clear.
+     - ``fuse_repair_functional_landing``, ``chip_fuse_repair_landing``
+   * - B5
+     - Both spare rows were must-repair and one had a single defect; the repair was rejected although a spare column could cover the defect.
+     - Medium
+     - A used spare brings its failing positions as items to cover; spare identities are enumerated.
+     - Analyzer bench ``spare_row_defect_both_rows_needed``
 
 4 Findings on the changed plan
 ==============================
 
-The changed plan, with the fixes of section 3, the register map and the
-stream format, was reviewed again and gave the cases below.
+The changed plan, with the fixes of section 3, the register map and the stream format, was reviewed again and gave the cases below.
 
-.. table:: Changed-plan findings
+.. list-table:: Changed-plan findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
 
-   ===== ======================================================== ======== ========================================================= ==========================================
-   No.   Failing case                                             Severity Fix                                                       Covered by
-   ===== ======================================================== ======== ========================================================= ==========================================
-   C1    Fuse values on three consecutive cycles outran the       High     Fuse ready also waits for the previous load, one value    ``fuse_load_back_to_back``
-         bus, which needs a guard cycle per selection change               per 4 cycles at most
-   C2    One repaired IO with spare column 0 holding a defect     Medium   Exact IO shift encoding per spare used, (a, b-1) for two  Analyzer: ``shift_encoding``
-         was encoded as a single shift onto that column                    IOs, (a, W-1) for spare column 1 alone
-   C3    A crossing defect recorded on both spares was covered    Medium   Crossings recorded on the spare row only, as position W   Analyzer: ``crossing_defect``
-         by the spare that produced it                                     or W+1; conditions per spare kind
-   C4    The spare used for a must-repair line and the order of   Medium   Candidates enumerated as row permutation, column          Analyzer: ``spare_row_defect``,
-         candidates were undefined, so the signature could not             permutation and kind order in a fixed order               random maps against the model
-         be predicted
-   C5    A program of 61 pause elements overflowed a 5-bit        Medium   Element number widened to 6 bits                          ``ucode_many_pauses``
-         element number
-   C6    A bus stage with a raw asynchronous reset cleared the    Medium   Stages synchronize the controller reset like the          ``reset_between_edges``
-         request register in mid-sample                                    controller
-   C7    A read credit counting the read being issued left one    Medium   In-flight reads defined as those issued in earlier        ``march_cycle_bounds``
-         bubble per F reads, about 1,490 cycles per pass at 16K            cycles; queue of 12 and CAM limit 16 against them
-   C8    A hit in a full CAM could close an entry, so partial     Low      Only a miss in a full CAM closes the oldest entry         CAM tests (not built yet)
-         records depended on the reading
-   C9    Reset pulses under a cycle, a stopped clock and a start  Low      Minimum pulse of 2 cycles, clock running in reset, start  ``reset_start_pin_held``
-         pin held high through reset had no stated outcome                 synchronizer resets to high
-   ===== ======================================================== ======== ========================================================= ==========================================
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Fuse values on three consecutive cycles outran the bus, which needs an idle cycle per selection change.
+     - High
+     - Fuse ready also waits for the previous load, so one value is taken every 3 cycles at most.
+     - ``fuse_load_back_to_back``
+   * - C2
+     - One repaired IO with a defect in spare column 0 was encoded as a single shift onto that column.
+     - Medium
+     - An exact IO-shift encoding for each set of column spares used.
+     - Analyzer bench ``random_maps`` (every claimed repair re-read through the macro mapping), ``spare_row_defect_other_row_used``
+   * - C3
+     - A crossing defect recorded on both spares was covered by the spare that produced it.
+     - Medium
+     - Crossings are recorded on the spare row only, as position W or W+1, and block the matching spare column.
+     - Analyzer bench ``spare_row_crossing_at_w``, ``spare_row_crossing_at_w_plus_1``
+   * - C4
+     - The spare taken by a must-repair line and the order of candidates were undefined, so the signature could not be predicted.
+     - Medium
+     - Candidates are enumerated as kind sequence, row order and column order in a fixed order.
+     - Analyzer bench ``random_maps`` (design against the reference model on every map)
+   * - C5
+     - A program of 61 pause elements overflowed a 5-bit element number.
+     - Medium
+     - Element number widened to 6 bits.
+     - ``ucode_many_pauses``
+   * - C6
+     - A bus stage with a raw asynchronous reset cleared its request register in mid-sample.
+     - Medium
+     - Stages synchronize the controller reset like the controller.
+     - ``reset_between_edges``
+   * - C7
+     - A read credit that counted the read being issued left one bubble per F reads, about 1,490 cycles per pass at 16K.
+     - Medium
+     - Reads in flight are those issued in earlier cycles; the queue holds 12 and the CAM limit is 16 against them.
+     - ``march_cycle_bounds_test_table``
+   * - C8
+     - A hit in a full CAM could close an entry, so partial records depended on the reading of the rule.
+     - Low
+     - Only a miss in a full CAM closes the oldest entry.
+     - ``diag_cam_fill_stalled_export``
+   * - C9
+     - Reset pulses under a cycle, a stopped clock and a start pin held high through reset had no stated outcome.
+     - Low
+     - Minimum pulse of 2 cycles, clock running in reset, start synchronizer resetting to high.
+     - ``reset_start_pin_held``
 
-The same review also asked for outcomes the plan left open. The
-specification now states them: the repair field of a failing signature, the
-phase while the signature waits, what FAIL_CNT and SPARE count, the abort
-of a pause, a program check or an analysis, unused microcode argument bits,
-an ELEM in the last word, the order of the program and mask checks, and a
-CMD write with both START and ABORT.
+The same review asked for outcomes the plan left open. The specification now
+states them: the repair field of a failing signature, the phase while the
+signature waits, what FAIL_CNT and SPARE count, the abort of a pause, a
+program check or an analysis, unused microcode argument bits, an ELEM in the
+last word, the order of the program and mask checks, and a CMD write with
+both START and ABORT.
+
+5 Findings during design and verification
+=========================================
+
+Two faults of the plan showed only when the units were built and verified. Both changed the specification and were checked again against the requirements.
+
+.. list-table:: Design-time findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The fail summary was masked with the must-repair columns known at the comparator, but used later from the queue; a column marked in between changed the outcome with pipeline timing.
+     - Medium
+     - The summary holds every failing IO; three or more mark the row, and fewer drop must-repair columns in the analyzer. The counter rule makes this equal to counting new IOs only.
+     - Analyzer bench ``random_maps``; ``repair_*``
+   * - D2
+     - The element's read count was learnt at its first address, so a record allocated there carried a wrong count and its group could not be decoded.
+     - High
+     - The program check records the read count of every element, so every operation carries it from the first one.
+     - ``diag_first_last_address``
+
+The allocation of section 8.3 of the specification was also changed during
+design, to the stronger rule that the analyzer implements: a spare's failing
+positions are covered with spares left over, where the first wording only
+checked them. Every repair it claims is re-read through the macro mapping in
+the analyzer bench.

@@ -414,9 +414,11 @@ failing (row, IO) not already stored and not on a must-repair line.
   are added to the row and column counters before anything is stored. A row whose count would exceed the spare columns not
   yet assigned becomes must-repair, and a column against the spare rows
   likewise. The rule is applied until nothing changes.
-* The cells of every must-repair line leave the store. More must-repair
-  rows than spare rows, or columns than spare columns, make the memory
-  unrepairable.
+* Whenever a line becomes must-repair, on either path, every stored row
+  and column is checked again against the new limits, until nothing
+  changes. The cells of every must-repair line leave the store. More
+  must-repair rows than spare rows, or columns than spare columns, make the
+  memory unrepairable.
 * Only the remaining new cells are stored. The store holds 8 cells, and a
   remaining cell that finds it full makes the memory unrepairable.
 
