@@ -69,11 +69,13 @@ run starts.
 
 The fuse port is ready while no run is in progress, no earlier fuse value
 is still being sent, and the controller is out of reset, so it takes at
-most one value every 3 cycles. Each accepted value becomes, within 3
-cycles, a selection naming its memory with test enable clear, then one
-REPAIR command. Every accepted value is sent before the first selection of
-a run that starts later. A value accepted less than 3 cycles before the
-internal reset asserts may be lost and must be sent again.
+most one value every 3 cycles. A value transferred at the edge ending cycle
+0 puts a selection naming its memory, with test enable clear, on the bus in
+cycle 2 and one REPAIR command in cycle 3. Every accepted value is sent
+before the first selection of a run that starts later. A value accepted
+less than 5 cycles before the internal reset asserts may be lost (a memory
+behind a request stage sees its REPAIR one cycle later) and must be sent
+again.
 
 3 Test bus
 ==========
@@ -110,9 +112,12 @@ The request ``cm_tbus_req_t`` is valid for one cycle. It is listed below.
    ========= ====== ============================================================
 
 READ and WRITE act only on the collar in test mode. REPAIR acts on the
-collar named by ``mem_id``, with or without test enable. The controller
-leaves one IDLE cycle between a selection change and the next READ, WRITE
-or REPAIR, in both directions.
+collar named by ``mem_id``, with or without test enable. A collar takes each
+command with the selection of the same cycle. The cycle in which the
+selection changes carries IDLE, so one IDLE cycle separates a selection
+change from the next READ, WRITE or REPAIR, in both directions. The only
+exception is the edge at which the controller reset asserts, which clears
+the selection and the request together.
 
 3.3 Return channel
 ------------------
@@ -234,7 +239,12 @@ The APB4 port is 32 bits wide. Every access takes exactly one wait state:
 PREADY is low in the first cycle of the access phase and high in the
 second. Read data is taken, and a write takes effect, at the clock edge
 that ends the first cycle of the access phase, one edge before the transfer
-completes. Address bits 1:0 are ignored. Write
+completes. In the meeting rules of section 8 an access happens in its first
+access cycle, and a run ends in its last cycle with BUSY set (done, BUSY and
+the interrupt bits change at the edge ending that cycle). Address bits 1:0
+are ignored. A transfer still in progress when the controller reset asserts
+is never completed, and a master that is not reset with the controller must
+start it again after the reset. Write
 strobes apply per byte. An access ends with PSLVERR, and changes nothing,
 when it meets one of the cases below.
 
@@ -364,6 +374,8 @@ resource or address in the same cycle is listed below.
    Requests                                             Outcome
    ==================================================== =====================================================
    Start pin edge and START write in one cycle          One run starts; the write ends without error
+   Start pin edge and a configuration write together    The write is accepted and applies to the run
+   Start pin edge and an ABORT write in one cycle       The ABORT is ignored
    START write and the run ending in the same cycle     The run is still busy: PSLVERR, no new run
    ABORT write and the run ending in the same cycle     Order free: done is set either way, ABORTED may be 0
    IRQ_STATUS clear and a new event in one cycle        The event wins, the bit stays set
