@@ -197,7 +197,7 @@ both START and ABORT.
 5 Findings during design and verification
 =========================================
 
-Two faults of the plan showed only when the units were built and verified. Both changed the specification and were checked again against the requirements.
+Two faults of the plan showed only when the units were built and verified. Both changed the specification, and the changed plan was reviewed again (section 6).
 
 .. list-table:: Design-time findings
    :header-rows: 1
@@ -224,3 +224,48 @@ design, to the stronger rule that the analyzer implements: a spare's failing
 positions are covered with spares left over, where the first wording only
 checked them. Every repair it claims is re-read through the macro mapping in
 the analyzer bench.
+
+6 Findings on the third reading
+===============================
+
+The plan with the changes of section 5, the allocation as built, the CAM merge rule, the fuse rate and the register write timing was reviewed again and gave the cases below. The review found no fault in the allocation walk or in the CAM's merge into the entry of the previous failing read.
+
+.. list-table:: Third-reading findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A row marked must-repair by a summary of three IOs left a column over its new limit in the store, so two readers of the rule got different repairs and signatures.
+     - Medium
+     - After any must-repair mark every stored row and column is checked again against the new limits.
+     - Analyzer bench ``random_maps`` (design against the reference model on every map)
+   * - E2
+     - A fuse value accepted 3 cycles before the reset could be lost behind a request stage, although the wording promised it.
+     - Medium
+     - Exact fuse timing on the bus and a loss window of 5 cycles.
+     - ``fuse_load_back_to_back``, ``reset_ctrl_mid_run_first_fuse``
+   * - E3
+     - The controller reset cleared the selection right after a REPAIR, breaking the stated guard cycle.
+     - Low
+     - The guard rule names the reset edge as its one exception; collars take each command with the selection of its cycle.
+     - ``reset_during_repair_load``
+   * - E4
+     - A configuration or ABORT write meeting the start pin edge had no stated outcome.
+     - Medium
+     - Meeting rows: the configuration write applies to the run, the ABORT is ignored.
+     - ``meet_start_pin_and_write`` (START only); the two new rows are not yet tested
+   * - E5
+     - 'In the same cycle' was undefined for a two-cycle access and for the end of a run.
+     - Low
+     - An access happens in its first access cycle; a run ends in its last cycle with BUSY set.
+     - ``meet_irq_clear_and_event``, ``meet_start_write_and_run_end``
+   * - E6
+     - A transfer held across a controller reset by a master outside the reset had no stated outcome.
+     - Low
+     - Such a transfer is never completed and must be started again.
+     - Not tested
