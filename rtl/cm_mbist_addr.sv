@@ -188,6 +188,9 @@ module cm_mbist_addr
   `CM_ASSERT(a_index_range, op_valid |-> (index & ~index_last) == '0, clk_i, rst_ni)
   `CM_ASSERT(a_addr_range, op_valid |-> (addr >> mem_cfg_i.addr_bits) == '0, clk_i, rst_ni)
   `CM_ASSERT(a_spare_b_rows, op_valid && spare_b |-> row[ROW_W-1:2] == '0, clk_i, rst_ni)
+  `CM_ASSERT(a_spare_row_in_spare_runs,
+             tag_o.spare_row |-> (tag_o.run == RUN_SPARE_A) || (tag_o.run == RUN_SPARE_B), clk_i,
+             rst_ni)
   `CM_ASSERT(a_row_xor_fits, op_valid |-> (mem_cfg_i.row_xor >> mem_row_bits) == '0, clk_i, rst_ni)
   `CM_ASSERT(a_col_xor_fits, op_valid |-> (mem_cfg_i.col_xor & ~col_mask) == '0, clk_i, rst_ni)
   `CM_ASSERT(a_prow_range, op_valid |-> (prow >> mem_row_bits) == '0, clk_i, rst_ni)

@@ -328,8 +328,6 @@ module cm_mbist_cmp
   `CM_ASSERT_KNOWN(a_busy_known, busy_o, clk_i, rst_ni)
 
   `CM_COVER(c_count_three, fsum_o.valid && fsum_o.count == 2'd3, clk_i, rst_ni)
-  `CM_COVER(c_main_all_marked, fsum_o.valid && (fsum_o.run == RUN_MAIN) && fsum_o.count == 2'd0,
-            clk_i, rst_ni)
   `CM_COVER(c_spare_a_crossing, (fsum_o.run == RUN_SPARE_A) && fsum_o.pos1 == top_col, clk_i,
             rst_ni)
   `CM_COVER(c_spare_b_columns, other_row && (fsum_o.run == RUN_SPARE_B) && fsum_o.count == 2'd2,

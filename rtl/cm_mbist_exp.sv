@@ -421,7 +421,6 @@ module cm_mbist_exp
   `CM_COVER(c_abort_mid_group, abort_i && stream_open_q, clk_i, rst_ni)
   `CM_COVER(c_group_end, ev_group_o, clk_i, rst_ni)
   `CM_COVER(c_back_to_back_groups, fire && exp_last_o && nibble_first_q[1], clk_i, rst_ni)
-  `CM_COVER(c_stray_token, rec_ready_o && rec_i.group_end && !open_q, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -43,6 +43,7 @@ module cm_mbist_seq
     input  logic                        cmp_fail_i,
     input  cm_run_e                     cmp_run_i,
     input  logic                        pipe_busy_i,
+    input  logic                        bus_busy_i,
 
     // Repair load
     output logic       rload_o,
@@ -250,9 +251,15 @@ module cm_mbist_seq
   // register, which the bus master does not see yet.
   logic op_issued;
   logic drain_ok;
+  logic abort_drain_ok;
 
   assign op_issued = (op_o.kind != OP_NONE);
-  assign drain_ok  = !op_q1 && !op_q2 && !rload_q1 && !pipe_busy_i && (inflight_q == '0);
+  assign drain_ok = !op_q1 && !op_q2 && !rload_q1 && !pipe_busy_i && (inflight_q == '0);
+
+  // An abort waits only for the bus and the comparator. The analyzer and the
+  // CAM drop their state for the next memory, so their work left after an
+  // abort must not stretch the abort bound.
+  assign abort_drain_ok = !op_q1 && !op_q2 && !rload_q1 && !bus_busy_i && (inflight_q == '0);
 
   // ===========================================================================
   // Control
@@ -466,9 +473,9 @@ module cm_mbist_seq
         // end, so the collars are functional when done is seen.
         ST_ABORT: begin
           request_sent_d = 1'b0;
-          if (drain_ok && sel_q.test_en) begin
+          if (abort_drain_ok && sel_q.test_en) begin
             sel_d = '{test_en: 1'b0, mem_id: sel_q.mem_id, ovr: OVR_NONE};
-          end else if (drain_ok) begin
+          end else if (abort_drain_ok) begin
             busy_d    = 1'b0;
             done_d    = 1'b1;
             go_d      = 1'b0;

@@ -208,6 +208,7 @@ module cm_mbist_top
       .cmp_fail_i    (cmp_out.valid && cmp_out.fail),
       .cmp_run_i     (cmp_out.run),
       .pipe_busy_i   (pipe_busy),
+      .bus_busy_i    (tbus_busy || cmp_busy),
       .rload_o       (rload),
       .rload_value_o (rload_value),
       .mem_start_o   (mem_start),
@@ -378,5 +379,8 @@ module cm_mbist_top
   `CM_ASSERT(a_inflight_bound, inflight <= INFLIGHT_W'(MAX_INFLIGHT), clk_i, rst_n)
   `CM_ASSERT_KNOWN(a_sel_known, tbus_sel_o, clk_i, rst_n)
   `CM_ASSERT(a_done_go, go_o |-> done_o, clk_i, rst_n)
+  // The drain between phases relies on every operation below the sequencer
+  // showing in pipe_busy
+  `CM_ASSERT(a_busy_covers_compare, cmp_out.valid |-> pipe_busy, clk_i, rst_n)
 
 endmodule

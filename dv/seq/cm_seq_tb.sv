@@ -173,6 +173,7 @@ module cm_seq_tb
       .cmp_fail_i    (cmp_fail_i),
       .cmp_run_i     (cm_run_e'(cmp_run_i)),
       .pipe_busy_i   (pipe_busy_i),
+      .bus_busy_i    (pipe_busy_i),
       .rload_o       (rload_o),
       .rload_value_o (rload_value),
       .mem_start_o   (mem_start_o),
