@@ -52,10 +52,11 @@ include dv/bira/bira.mk
 test: dv-test bira
 
 # =============================================================================
-# Formal proofs and synthesis
+# Coverage, formal proofs and synthesis
 # =============================================================================
--include dv/formal/formal.mk
--include syn/synth.mk
+include dv/coverage.mk
+include dv/formal/formal.mk
+include syn/synth.mk
 
 # =============================================================================
 # Mutants

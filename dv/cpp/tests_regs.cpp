@@ -104,6 +104,17 @@ CM_TEST(regs_reset_values, kBothTables, 20000) {
   }
   h.check(!h.done_pin() && !h.go_pin() && !h.irq(), "pins after reset: done %d go %d irq %d",
           int(h.done_pin()), int(h.go_pin()), int(h.irq()));
+
+  // The pins are low in every cycle from the rising reset input on
+  h.set_rst(false);
+  h.cycle(4);
+  h.set_rst(true);
+  for (unsigned c = 0; c < 6; ++c) {
+    h.check(!h.irq() && !h.done_pin() && !h.go_pin(),
+            "pins %u cycles after the reset input rose: irq %d done %d go %d", c, int(h.irq()),
+            int(h.done_pin()), int(h.go_pin()));
+    h.cycle(1);
+  }
   h.check(!h.bus_sel().test_en, "test enable set after reset");
   h.check(h.fuse_ready(), "fuse port not ready while idle after reset");
 }

@@ -50,16 +50,53 @@ def apply(row, rtl_copy):
     return True
 
 
-def run_one(row, build_root, timeout):
-    work = build_root / row["id"]
-    shutil.rmtree(work, ignore_errors=True)
-    rtl_copy = work / "rtl"
-    shutil.copytree(ROOT / "rtl", rtl_copy)
-    if not apply(row, rtl_copy):
-        return row["id"], "line-gone", "old text not found at the line"
+EQY_SCRIPT = """[gold]
+read_slang -D SYNTHESIS {gold}/cm_mbist_pkg.sv {gold}/{file} --top {top}
+prep -top {top}
 
+[gate]
+read_slang -D SYNTHESIS {gate}/cm_mbist_pkg.sv {gate}/{file} --top {top}
+prep -top {top}
+
+[strategy sat]
+use sat
+depth 1
+"""
+
+
+def prove_equivalent(row, work, top, timeout):
+    """Equivalence of the mutated unit with the original, by eqy"""
+    script = work / "equiv.eqy"
+    script.write_text(EQY_SCRIPT.format(gold=ROOT / "rtl", gate=work / "rtl",
+                                        file=pathlib.Path(row["file"]).name, top=top))
+    try:
+        result = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(script)],
+                                capture_output=True, text=True, timeout=timeout, cwd=work)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout", "eqy did not finish"
+    if result.returncode == 0 and "PASS" in result.stdout:
+        return row["id"], "equivalent", "proved by eqy"
+    return row["id"], "not-equivalent", result.stdout.strip().splitlines()[-1:]
+
+
+def run_one(row, build_root, timeout, reuse):
+    work = build_root / row["id"]
     bench, test = row["test"].split(":", 1)
+    if bench == "eqy":
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(ROOT / "rtl", work / "rtl")
+        if not apply(row, work / "rtl"):
+            return row["id"], "line-gone", "old text not found at the line"
+        return prove_equivalent(row, work, test, timeout)
     target, binary, args = BENCHES[bench]
+    if not (reuse and (work / binary).exists()):
+        shutil.rmtree(work, ignore_errors=True)
+    rtl_copy = work / "rtl"
+    if not rtl_copy.exists():
+        shutil.copytree(ROOT / "rtl", rtl_copy)
+        if not apply(row, rtl_copy):
+            return row["id"], "line-gone", "old text not found at the line"
+
     build = subprocess.run(
         ["make", "-s", "-C", str(ROOT), target, f"DV_RTL_DIR={rtl_copy}", f"BIRA_RTL={rtl_copy}",
          f"DV_BUILD={work}", f"BUILD={work}", f"DV_SEQ_BUILD={work}", "DV_JOBS=2"],
@@ -89,6 +126,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", action="append", default=[])
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep the mutated copies and builds of an earlier run")
     args = parser.parse_args()
 
     rows = read_table(pathlib.Path(args.table))
@@ -99,7 +138,8 @@ def main():
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, build_root, args.timeout) for row in rows]
+        futures = [pool.submit(run_one, row, build_root, args.timeout, args.reuse)
+                   for row in rows]
         for future in concurrent.futures.as_completed(futures):
             ident, verdict, note = future.result()
             results[ident] = (verdict, note)
@@ -108,7 +148,7 @@ def main():
     for row in rows:
         verdict, note = results[row["id"]]
         waived = row.get("waiver", "").strip()
-        ok = verdict == "killed" or (verdict == "survived" and waived)
+        ok = verdict in ("killed", "equivalent") or (verdict == "survived" and bool(waived))
         print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}"
               f"{'  (waived: ' + waived + ')' if verdict == 'survived' and waived else ''}"
               f"{'  ' + str(note) if note else ''}")
