@@ -1,0 +1,41 @@
+# =============================================================================
+# cm_exp.sby : exporter framing and bounded progress proofs
+# =============================================================================
+
+# Framing is proved at the full width. The progress bounds are proved for
+# memories up to 64 bits wide (8 symbols), and shown tight up to 32 bits.
+
+[tasks]
+framing
+progress
+reach
+
+[options]
+framing: mode prove
+progress: mode prove
+reach: mode cover
+reach: depth 36
+timeout 3600
+
+[engines]
+framing: abc pdr
+progress: abc pdr
+reach: smtbmc bitwuzla
+
+[script]
+framing: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
+progress: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal -G WIDTH_MAX=64 cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
+reach: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal -G WIDTH_MAX=32 cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
+prep -top cm_exp_formal
+framing: chformal -assert -remove c:*.a_rec_progress c:*.a_end_progress
+reach: chformal -assert -remove
+opt_clean
+
+[files]
+../../rtl/cm_assert.svh
+../../rtl/cm_mbist_pkg.sv
+../../rtl/cm_mbist_hsc.sv
+../../rtl/cm_mbist_exp.sv
+cm_exp_props.sv
+cm_exp_bind.sv
+cm_exp_formal.sv

@@ -1,0 +1,61 @@
+# =============================================================================
+# formal.mk : SymbiYosys proofs of the syndrome CAM and the exporter
+# =============================================================================
+
+FORMAL_DIR    := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+FORMAL_BUILD  ?= $(abspath $(or $(BUILD),build)/formal)
+SBY           ?= sby
+
+# Proofs as <sby file>:<task>
+FORMAL_PROOFS := cm_cam:queue \
+                 cm_cam:order \
+                 cm_cam:records \
+                 cm_cam:reach \
+                 cm_exp:framing \
+                 cm_exp:progress \
+                 cm_exp:reach
+
+FORMAL_NAMES   = $(subst :,_,$(FORMAL_PROOFS))
+FORMAL_RESULTS = $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_NAMES)))
+FORMAL_SOURCES = $(wildcard $(FORMAL_DIR)/*.sby $(FORMAL_DIR)/*.sv) \
+                 $(wildcard $(FORMAL_DIR)/../../rtl/*.sv $(FORMAL_DIR)/../../rtl/*.svh)
+
+.PHONY: formal
+
+# =============================================================================
+# One proof
+# =============================================================================
+# A result line holds the name, engine, depth or "unbounded", the status and
+# the run time. Any status but PASS counts as a failure, timeouts and
+# undecided inductions included. The recipe itself never fails, so that every
+# proof runs and the summary below decides.
+define FORMAL_RULE
+$(FORMAL_BUILD)/$(subst :,_,$(1)).result: $(FORMAL_SOURCES)
+	@mkdir -p $(FORMAL_BUILD)
+	@file=$(word 1,$(subst :, ,$(1))); task=$(word 2,$(subst :, ,$(1))); \
+	name=$(subst :,_,$(1)); dir=$(FORMAL_BUILD)/$$$$name; \
+	start=$$$$(date +%s); \
+	( cd $(FORMAL_DIR) && $(SBY) -f $$$$file.sby $$$$task -d $$$$dir ) > $$$$dir.log 2>&1; \
+	end=$$$$(date +%s); \
+	status=$$$$(awk 'NR == 1 { print $$$$1 }' $$$$dir/status 2>/dev/null); \
+	[ -n "$$$$status" ] || status=ERROR; \
+	engine=$$$$(awk '/^\[engines\]/ { f = 1; next } /^\[/ { f = 0 } f && NF { print; exit }' \
+	  $$$$dir/config.sby 2>/dev/null); \
+	mode=$$$$(awk '$$$$1 == "mode" { print $$$$2 }' $$$$dir/config.sby 2>/dev/null); \
+	depth=$$$$(awk '$$$$1 == "depth" { print $$$$2 }' $$$$dir/config.sby 2>/dev/null); \
+	if [ "$$$$mode" = prove ]; then bound=unbounded; else bound="depth $$$${depth:-20}"; fi; \
+	[ "$$$$status" = PASS ] || status="FAIL ($$$$status)"; \
+	printf '%-16s %-20s %-10s %-14s %5d s\n' "$$$$name" "$$$$engine" "$$$$bound" "$$$$status" \
+	  $$$$((end - start)) > $$@
+endef
+$(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(proof))))
+
+# =============================================================================
+# Summary
+# =============================================================================
+formal: $(FORMAL_RESULTS)
+	@cat $(FORMAL_RESULTS)
+	@passed=$$(grep -c ' PASS ' $(FORMAL_RESULTS) /dev/null | awk -F: '{ n += $$2 } END { print n }'); \
+	total=$(words $(FORMAL_RESULTS)); \
+	echo "$$passed passed, $$((total - passed)) failed"; \
+	[ "$$passed" -eq "$$total" ]
