@@ -130,7 +130,7 @@ Verification (`make test`, `make formal`, `make coverage`, `make mutants`):
 | Top-level tests, test and chip tables | all pass |
 | Sequencer bench, model and decoder self-checks | all pass |
 | Formal: CAM queue, order, records (unbounded), CAM reachability (BMC depth 24), exporter framing and progress (unbounded), exporter reachability (BMC depth 36) | 7 of 7 proved |
-| Line and branch coverage of `rtl/` | 99.6% lines, 99.4% branches, exclusions with reasons in `dv/coverage/exclusions.txt` |
+| Line, branch and cover-point coverage of `rtl/` | 99.5% lines, 99.0% branches, 57 of 57 cover points; exclusions with reasons in `dv/coverage/exclusions.txt` |
 | Mutants (deliberate test bugs) | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason |
 
 ## Known issues
