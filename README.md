@@ -155,6 +155,11 @@ Verification (`make test`, `make formal`, `make coverage`, `make mutants`):
   no operation reaches the CAM in the first cycle after reset. It is not
   proved by eqy, because the equivalence holds only with the comparator in
   front of the CAM.
+- The formal checkers of `dv/formal` are concurrent SVA, but they are not
+  yet bound into the Verilator benches of `make test`, so the simulation
+  twins of the proved properties do not run in CI. Export progress is proved
+  for widths up to 64 bits only; at 256 bits the unbounded proof did not
+  finish in 40 minutes.
 - The dictionary analyzer resolves dense fault-analysis maps only partly
   (two failing IOs of one word share one read mask); this is reported by
   `make ratio` and not a pass criterion.
