@@ -12,8 +12,7 @@ from pathlib import Path
 # =============================================================================
 # Budgets
 # =============================================================================
-# Cell budgets of the Cornelian-MBIST architecture, section 11, with the
-# instances that each one covers
+# Cell budget of each group of units and the instances that it covers
 CONTROLLER_BUDGETS = [
     ("Register port", ["u_regs"], 1500),
     ("Sequencer with store and ROM", ["u_seq"], 3500),
@@ -228,7 +227,7 @@ def report(block, reports):
               f"   buffers {count_of(module, BUFFER_CELLS):>5}")
 
     if budgets:
-        print("budgets (architecture, section 11)")
+        print("budgets")
         covered = set()
         for label, members, budget in budgets:
             missing = [member for member in members if member not in units]

@@ -118,6 +118,14 @@ Synthesis on IHP SG13G2 (`make synth`, slow corner, before placement):
 | Controller `cm_mbist_top` | 31,834 | under 30,000 | +8.0 ns |
 | Collar at W = 256 | 1,056 | under 1,500 | +5.1 ns |
 
+The count is the synthesized netlist's and includes 3,544 buffers that the
+flow removes at floorplan; without them the controller has 28,290 cells.
+Layout with the stock flow (`make pnr-collar`, `make pnr-tbus_stage`): the
+collar routes with setup slack +2.3 ns at the slow corner, hold slack
++0.20 ns at the fast corner, no unrouted net and no router DRC violation; the
+bus stage with +9.8 ns and +0.33 ns. The controller's layout has not
+finished.
+
 Cells per unit of the controller (`make synth`): CAM with payload 9,146,
 analyzer 5,886, comparator 5,448, sequencer 4,384, test bus master 1,769,
 register port 1,593, address generator 834, two background generators 652
@@ -142,9 +150,12 @@ Verification (`make test`, `make formal`, `make coverage`, `make mutants`):
   guides. Timing is met with 8 ns of slack, so the second attempt will trade
   the comparator's second register stage and the duplicated background
   generators for area.
-- Place and route (`make pnr`) and the gate-level run of the synthesized
-  netlist from unknown values in Icarus have not been run. They belong to the
-  release flow.
+- The controller's place and route (`make pnr-controller`) has not finished,
+  and the gate-level run of the synthesized netlist from unknown values in
+  Icarus has not been run. After global route the analyzer's store update
+  (24 logic levels in `cm_mbist_bira_mr`) has only +1.4 ns of slack and needs
+  another stage before it grows. Register files without reset map to flops
+  with a tied reset, which adds about 5,300 tie cells in the layout.
 - Two meeting rules of the interface have no test yet: a configuration write
   and an ABORT write meeting the start pin edge, and a transfer held across a
   controller reset by a master outside that reset.
