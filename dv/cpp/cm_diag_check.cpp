@@ -306,27 +306,7 @@ Fault place(const MemCfg& c, DictType t, Relation rel, uint32_t laddr, unsigned 
   CellRef a = cell_of(c, laddr, ai);
   if (rel == Relation::LOWER) a = cell_of(c, laddr - 1, ai);
   if (rel == Relation::HIGHER) a = cell_of(c, laddr + 1, ai);
-  switch (t) {
-    case DictType::SA0:         return Fault::stuck(v, 0);
-    case DictType::SA1:         return Fault::stuck(v, 1);
-    case DictType::TF_UP:       return Fault::transition(v, true);
-    case DictType::TF_DOWN:     return Fault::transition(v, false);
-    case DictType::SOF:         return Fault::stuck_open(v);
-    case DictType::DRF0:        return Fault::retention(v, 0);
-    case DictType::DRF1:        return Fault::retention(v, 1);
-    case DictType::CFIN_RISE:   return Fault::inversion(a, true, v);
-    case DictType::CFIN_FALL:   return Fault::inversion(a, false, v);
-    case DictType::CFID_RISE_0: return Fault::idempotent(a, true, v, 0);
-    case DictType::CFID_RISE_1: return Fault::idempotent(a, true, v, 1);
-    case DictType::CFID_FALL_0: return Fault::idempotent(a, false, v, 0);
-    case DictType::CFID_FALL_1: return Fault::idempotent(a, false, v, 1);
-    case DictType::CFST_00:     return Fault::state(a, 0, v, 0);
-    case DictType::CFST_01:     return Fault::state(a, 0, v, 1);
-    case DictType::CFST_10:     return Fault::state(a, 1, v, 0);
-    case DictType::CFST_11:     return Fault::state(a, 1, v, 1);
-    case DictType::COUNT:       break;
-  }
-  return Fault::stuck(v, 0);
+  return diag::make_fault(t, v, a);
 }
 
 void check_dictionary(const char* name, const rm::Algorithm& alg, bool use_store) {

@@ -44,6 +44,10 @@ CellRef dict_cell(uint32_t addr, unsigned bit) {
   return r;
 }
 
+bool single_cell_stuck(DictType t) { return t == DictType::SA0 || t == DictType::SA1; }
+
+}  // namespace
+
 Fault make_fault(DictType t, const CellRef& v, const CellRef& a) {
   switch (t) {
     case DictType::SA0:         return Fault::stuck(v, 0);
@@ -67,10 +71,6 @@ Fault make_fault(DictType t, const CellRef& v, const CellRef& a) {
   }
   return Fault::stuck(v, 0);
 }
-
-bool single_cell_stuck(DictType t) { return t == DictType::SA0 || t == DictType::SA1; }
-
-}  // namespace
 
 // =============================================================================
 // Names

@@ -61,6 +61,9 @@ enum class Relation : unsigned {
 const char* dict_type_name(DictType t);
 const char* relation_name(Relation r);
 bool is_coupling(DictType t);
+
+// The macro-model fault of a dictionary type, victim v and aggressor a
+Fault make_fault(DictType t, const CellRef& v, const CellRef& a);
 std::string type_set_text(uint32_t types);
 
 // Dictionary type and relation of an injected fault on memory c; false for a
