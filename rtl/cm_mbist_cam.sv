@@ -51,10 +51,9 @@ module cm_mbist_cam
   logic [CAM_DEPTH-1:0] partial_q, partial_d;
   logic [CAM_DEPTH-1:0] group_last_q, group_last_d;
 
-  // Entry payload without reset
+  // Entry payload
   logic [KEY_W-1:0] entry_key[CAM_DEPTH];
   logic [MAX_OPS-1:0] entry_mask[CAM_DEPTH];
-  logic [DATA_W-1:0] held_syndrome_q;
 
   // Queue in allocation order, closed entries from head to bound and open
   // ones from bound to tail
@@ -155,15 +154,17 @@ module cm_mbist_cam
   // ===========================================================================
   logic [CAM_AW-1:0] head_entry;
   logic [ TAG_W-1:0] head_tag;
+  logic              offer_record;
   logic              pop;
   logic              pop_record;
   logic              pop_token;
 
-  assign head_entry  = order_q[head_q[CAM_AW-1:0]];
-  assign rec_valid_o = token_q || (head_q != bound_q);
-  assign pop         = rec_valid_o && rec_ready_i;
-  assign pop_record  = pop && !token_q;
-  assign pop_token   = pop && token_q;
+  assign head_entry   = order_q[head_q[CAM_AW-1:0]];
+  assign offer_record = !token_q && (head_q != bound_q);
+  assign rec_valid_o  = token_q || (head_q != bound_q);
+  assign pop          = rec_valid_o && rec_ready_i;
+  assign pop_record   = pop && !token_q;
+  assign pop_token    = pop && token_q;
 
   always_comb begin
     rec_o = '0;
@@ -314,9 +315,14 @@ module cm_mbist_cam
     logic [  KEY_W-1:0] key_q;
     logic [MAX_OPS-1:0] mask_q;
 
-    always_ff @(posedge entry_clk) begin
-      key_q  <= key_in;
-      mask_q <= (entry_alloc ? '0 : mask_q) | rpos_bit;
+    always_ff @(posedge entry_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        key_q  <= '0;
+        mask_q <= '0;
+      end else begin
+        key_q  <= key_in;
+        mask_q <= (entry_alloc ? '0 : mask_q) | rpos_bit;
+      end
     end
 
     assign entry_key[i]  = key_q;
@@ -326,53 +332,51 @@ module cm_mbist_cam
   // ===========================================================================
   // Element tags
   // ===========================================================================
+  // Only closed entries at the queue head are read, and those are never
+  // written
   cm_rf_1r1w #(
       .DEPTH(CAM_DEPTH),
       .WIDTH(TAG_W)
   ) u_tag_store (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (alloc),
-      .waddr_i(free_index),
-      .wdata_i(tag_in),
-      .raddr_i(head_entry),
-      .rdata_o(head_tag)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(1'b0),
+      .we_i     (alloc),
+      .waddr_i  (free_index),
+      .wdata_i  (tag_in),
+      .re_i     (offer_record),
+      .raddr_i  (head_entry),
+      .rdata_o  (head_tag),
+      .wdata_q_o()
   );
 
   // ===========================================================================
   // Syndromes
   // ===========================================================================
   // The payload store has a single read port, which belongs to the exporter.
-  // A merge therefore ORs into a copy of the last written syndrome instead of
-  // reading the store. The sequencer visits each address once per element, so
-  // every merge lands on that entry.
+  // A merge therefore ORs into the store's write data register, the last
+  // written syndrome, instead of reading the store. The sequencer visits each
+  // address once per element, so every merge lands on that entry. The
+  // exporter reads only the record offered at the queue head.
   logic [DATA_W-1:0] syn_wdata;
-  logic              held_clk;
+  logic [DATA_W-1:0] held_syndrome;
 
-  assign syn_wdata = cmp_i.syndrome | (hit_held ? held_syndrome_q : '0);
-
-  cm_clk_gate u_held_clk_gate (
-      .clk_i    (clk_i),
-      .en_i     (enter),
-      .test_en_i(1'b0),
-      .clk_o    (held_clk)
-  );
-
-  always_ff @(posedge held_clk) begin
-    held_syndrome_q <= syn_wdata;
-  end
+  assign syn_wdata = cmp_i.syndrome | (hit_held ? held_syndrome : '0);
 
   cm_rf_1r1w #(
       .DEPTH(CAM_DEPTH),
       .WIDTH(DATA_W)
   ) u_syndrome_store (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (enter),
-      .waddr_i(target),
-      .wdata_i(syn_wdata),
-      .raddr_i(syn_index_i),
-      .rdata_o(syn_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(1'b0),
+      .we_i     (enter),
+      .waddr_i  (target),
+      .wdata_i  (syn_wdata),
+      .re_i     (offer_record),
+      .raddr_i  (syn_index_i),
+      .rdata_o  (syn_o),
+      .wdata_q_o(held_syndrome)
   );
 
   // ===========================================================================

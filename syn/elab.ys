@@ -8,7 +8,10 @@ hierarchy -check -top cm_mbist_top
 proc
 opt_clean
 check -assert
-select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u a:src=*cm_clk_gate.sv* %d
+
+# Latches only in the clock gates and the register files
+select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u a:src=*cm_clk_gate.sv* %d a:src=*cm_rf_1r1w.sv* %d
+select -assert-any t:$dlatch a:src=*cm_rf_1r1w.sv* %i
 design -reset
 
 # Collar

@@ -27,6 +27,8 @@ framing: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal cm_mbis
 progress: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal -G WIDTH_MAX=64 cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
 reach: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal -G WIDTH_MAX=32 cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
 prep -top cm_exp_formal
+select -assert-none t:$dlatch t:$adlatch %u
+select -assert-none t:$*dff* t:$*dff* w:clk_i %co1:+[CLK] %i %d
 framing: chformal -assert -remove c:*.a_rec_progress c:*.a_end_progress
 reach: chformal -assert -remove
 opt_clean

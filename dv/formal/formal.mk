@@ -1,5 +1,5 @@
 # =============================================================================
-# formal.mk : SymbiYosys proofs of the syndrome CAM and the exporter
+# formal.mk : SymbiYosys proofs of the CAM, exporter and register file
 # =============================================================================
 
 FORMAL_DIR    := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
@@ -13,7 +13,8 @@ FORMAL_PROOFS := cm_cam:queue \
                  cm_cam:reach \
                  cm_exp:framing \
                  cm_exp:progress \
-                 cm_exp:reach
+                 cm_exp:reach \
+                 cm_rf:equiv
 
 FORMAL_NAMES   = $(subst :,_,$(FORMAL_PROOFS))
 FORMAL_RESULTS = $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_NAMES)))
