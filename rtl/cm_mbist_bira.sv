@@ -27,8 +27,10 @@ module cm_mbist_bira
     output logic            busy_o
 );
 
+  // The head register counts as one of the DEPTH queue entries
   localparam int unsigned DEPTH = MAX_INFLIGHT + 1;
-  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned FILE_DEPTH = DEPTH - 1;
+  localparam int unsigned PTR_W = $clog2(FILE_DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam int unsigned SUM_W = (LEVEL_W > INFLIGHT_W ? LEVEL_W : INFLIGHT_W) + 1;
 
@@ -44,6 +46,7 @@ module cm_mbist_bira
   // ===========================================================================
   // Main-pass summaries only. Spare-pass summaries update the spare records at
   // once and never wait, because those records share nothing with the store.
+  // The head is a register so that the store comparators start from flops.
   typedef struct packed {
     logic [ROW_W-1:0]     row;
     logic [1:0]           count;
@@ -52,35 +55,43 @@ module cm_mbist_bira
 
   logic                 push;
   logic                 pop;
+  logic                 advance;
   logic   [  PTR_W-1:0] wr_ptr_q;
   logic   [  PTR_W-1:0] rd_ptr_q;
   logic   [LEVEL_W-1:0] level_q;
+  logic   [LEVEL_W-1:0] filed;
+  logic                 head_valid_q;
   entry_t               entry_in;
-  entry_t               head;
-  logic                 head_valid;
+  entry_t               file_head;
+  entry_t               head_q;
   logic                 head_ready;
+  logic                 head_clk;
 
-  assign push       = fsum_i.valid && (fsum_i.run == RUN_MAIN) && !mem_start_i;
-  assign head_valid = (level_q != '0);
-  assign pop        = head_valid && head_ready && !mem_start_i;
+  assign push    = fsum_i.valid && (fsum_i.run == RUN_MAIN) && !mem_start_i;
+  assign pop     = head_valid_q && head_ready && !mem_start_i;
+  assign filed   = level_q - LEVEL_W'(head_valid_q);
+  assign advance = (filed != '0) && (!head_valid_q || pop) && !mem_start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      level_q  <= '0;
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      level_q      <= '0;
+      head_valid_q <= 1'b0;
     end else if (mem_start_i) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      level_q  <= '0;
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      level_q      <= '0;
+      head_valid_q <= 1'b0;
     end else begin
       if (push) begin
-        wr_ptr_q <= (wr_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
+        wr_ptr_q <= (wr_ptr_q == PTR_W'(FILE_DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
       end
-      if (pop) begin
-        rd_ptr_q <= (rd_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
+      if (advance) begin
+        rd_ptr_q <= (rd_ptr_q == PTR_W'(FILE_DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
       end
-      level_q <= level_q + LEVEL_W'(push) - LEVEL_W'(pop);
+      level_q      <= level_q + LEVEL_W'(push) - LEVEL_W'(pop);
+      head_valid_q <= advance || (head_valid_q && !pop);
     end
   end
 
@@ -89,17 +100,35 @@ module cm_mbist_bira
   assign entry_in.io    = {fsum_i.pos1[IO_W-1:0], fsum_i.pos0[IO_W-1:0]};
 
   cm_rf_1r1w #(
-      .DEPTH(DEPTH),
+      .DEPTH(FILE_DEPTH),
       .WIDTH($bits(entry_t))
   ) u_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (push),
-      .waddr_i(wr_ptr_q),
-      .wdata_i(entry_in),
-      .raddr_i(rd_ptr_q),
-      .rdata_o(head)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(1'b0),
+      .we_i     (push),
+      .waddr_i  (wr_ptr_q),
+      .wdata_i  (entry_in),
+      .re_i     (advance),
+      .raddr_i  (rd_ptr_q),
+      .rdata_o  (file_head),
+      .wdata_q_o()
   );
+
+  cm_clk_gate u_head_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (advance),
+      .test_en_i(1'b0),
+      .clk_o    (head_clk)
+  );
+
+  always_ff @(posedge head_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else begin
+      head_q <= file_head;
+    end
+  end
 
   // A read issues only while its summary is sure to find room
   assign credit_o = (SUM_W'(level_q) + SUM_W'(inflight_i)) < SUM_W'(DEPTH);
@@ -116,13 +145,14 @@ module cm_mbist_bira
   logic [1:0][       1:0]             row_rec_v_q;
   logic [1:0][       1:0]             row_rec_v_d;
   logic [1:0][       1:0][PCOL_W-1:0] row_rec_pos_q;
-  logic [1:0][       1:0][PCOL_W-1:0] row_rec_pos_d;
+  logic [1:0][       1:0][PCOL_W-1:0] row_rec_pos_new;
+  logic [1:0][       1:0]             row_rec_pos_we;
   logic [1:0]                         row_rec_ovf_q;
   logic [1:0]                         row_rec_ovf_d;
   logic [1:0][       1:0]             col_rec_v_q;
   logic [1:0][       1:0]             col_rec_v_d;
   logic [1:0][       1:0][ ROW_W-1:0] col_rec_row_q;
-  logic [1:0][       1:0][ ROW_W-1:0] col_rec_row_d;
+  logic [1:0][       1:0]             col_rec_row_we;
   logic [1:0]                         col_rec_ovf_q;
   logic [1:0]                         col_rec_ovf_d;
 
@@ -148,12 +178,13 @@ module cm_mbist_bira
     logic       add;
     logic       known;
 
-    row_rec_v_d   = row_rec_v_q;
-    row_rec_pos_d = row_rec_pos_q;
-    row_rec_ovf_d = row_rec_ovf_q;
-    col_rec_v_d   = col_rec_v_q;
-    col_rec_row_d = col_rec_row_q;
-    col_rec_ovf_d = col_rec_ovf_q;
+    row_rec_v_d     = row_rec_v_q;
+    row_rec_pos_new = '0;
+    row_rec_pos_we  = '0;
+    row_rec_ovf_d   = row_rec_ovf_q;
+    col_rec_v_d     = col_rec_v_q;
+    col_rec_row_we  = '0;
+    col_rec_ovf_d   = col_rec_ovf_q;
 
     // Spare row keeps failing physical columns
     for (int unsigned j = 0; j < 2; j++) begin
@@ -162,17 +193,18 @@ module cm_mbist_bira
                    (row_rec_v_q[j][1] && (row_rec_pos_q[j][1] == pos_code[m]));
         fresh[m] = pos_valid[m] && !hit[m];
       end
+      row_rec_pos_new[j][0] = fresh[0] ? pos_code[0] : pos_code[1];
+      row_rec_pos_new[j][1] = (!row_rec_v_q[j][0] || !fresh[0]) ? pos_code[1] : pos_code[0];
       if (spare_sum && fsum_i.spare_row && (fsum_i.spare_idx == 1'(j))) begin
         if (fsum_i.count == 2'd3) begin
           row_rec_ovf_d[j] = 1'b1;
         end else if (!row_rec_v_q[j][0]) begin
-          row_rec_v_d[j]      = {fresh[0] && fresh[1], fresh[0] || fresh[1]};
-          row_rec_pos_d[j][0] = fresh[0] ? pos_code[0] : pos_code[1];
-          row_rec_pos_d[j][1] = pos_code[1];
+          row_rec_v_d[j]    = {fresh[0] && fresh[1], fresh[0] || fresh[1]};
+          row_rec_pos_we[j] = 2'b11;
         end else if (!row_rec_v_q[j][1]) begin
-          row_rec_v_d[j][1]   = fresh[0] || fresh[1];
-          row_rec_pos_d[j][1] = fresh[0] ? pos_code[0] : pos_code[1];
-          row_rec_ovf_d[j]    = row_rec_ovf_q[j] || (fresh[0] && fresh[1]);
+          row_rec_v_d[j][1]    = fresh[0] || fresh[1];
+          row_rec_pos_we[j][1] = 1'b1;
+          row_rec_ovf_d[j]     = row_rec_ovf_q[j] || (fresh[0] && fresh[1]);
         end else begin
           row_rec_ovf_d[j] = row_rec_ovf_q[j] || fresh[0] || fresh[1];
         end
@@ -189,11 +221,11 @@ module cm_mbist_bira
               (col_rec_v_q[k][1] && (col_rec_row_q[k][1] == fsum_i.prow));
       if (add && !known) begin
         if (!col_rec_v_q[k][0]) begin
-          col_rec_v_d[k][0]   = 1'b1;
-          col_rec_row_d[k][0] = fsum_i.prow;
+          col_rec_v_d[k][0]    = 1'b1;
+          col_rec_row_we[k][0] = 1'b1;
         end else if (!col_rec_v_q[k][1]) begin
-          col_rec_v_d[k][1]   = 1'b1;
-          col_rec_row_d[k][1] = fsum_i.prow;
+          col_rec_v_d[k][1]    = 1'b1;
+          col_rec_row_we[k][1] = 1'b1;
         end else begin
           col_rec_ovf_d[k] = 1'b1;
         end
@@ -204,10 +236,8 @@ module cm_mbist_bira
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_rec_v_q   <= '0;
-      row_rec_pos_q <= '0;
       row_rec_ovf_q <= '0;
       col_rec_v_q   <= '0;
-      col_rec_row_q <= '0;
       col_rec_ovf_q <= '0;
     end else if (mem_start_i) begin
       row_rec_v_q   <= '0;
@@ -216,11 +246,52 @@ module cm_mbist_bira
       col_rec_ovf_q <= '0;
     end else begin
       row_rec_v_q   <= row_rec_v_d;
-      row_rec_pos_q <= row_rec_pos_d;
       row_rec_ovf_q <= row_rec_ovf_d;
       col_rec_v_q   <= col_rec_v_d;
-      col_rec_row_q <= col_rec_row_d;
       col_rec_ovf_q <= col_rec_ovf_d;
+    end
+  end
+
+  // Recorded positions load once per record slot, behind clock gates
+  for (genvar j = 0; j < 2; j++) begin : g_spare
+    for (genvar s = 0; s < 2; s++) begin : g_slot
+      logic              row_clk;
+      logic              col_clk;
+      logic [PCOL_W-1:0] pos_q;
+      logic [ ROW_W-1:0] row_q;
+
+      cm_clk_gate u_row_clk_gate (
+          .clk_i    (clk_i),
+          .en_i     (row_rec_pos_we[j][s] && !mem_start_i),
+          .test_en_i(1'b0),
+          .clk_o    (row_clk)
+      );
+
+      cm_clk_gate u_col_clk_gate (
+          .clk_i    (clk_i),
+          .en_i     (col_rec_row_we[j][s] && !mem_start_i),
+          .test_en_i(1'b0),
+          .clk_o    (col_clk)
+      );
+
+      always_ff @(posedge row_clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          pos_q <= '0;
+        end else begin
+          pos_q <= row_rec_pos_new[j][s];
+        end
+      end
+
+      always_ff @(posedge col_clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          row_q <= '0;
+        end else begin
+          row_q <= fsum_i.prow;
+        end
+      end
+
+      assign row_rec_pos_q[j][s] = pos_q;
+      assign col_rec_row_q[j][s] = row_q;
     end
   end
 
@@ -261,11 +332,11 @@ module cm_mbist_bira
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (mem_start_i),
-      .sum_valid_i (head_valid),
+      .sum_valid_i (head_valid_q),
       .sum_ready_o (head_ready),
-      .sum_row_i   (head.row),
-      .sum_count_i (head.count),
-      .sum_io_i    (head.io),
+      .sum_row_i   (head_q.row),
+      .sum_count_i (head_q.count),
+      .sum_io_i    (head_q.io),
       .row_limit_i (row_limit),
       .col_limit_i (col_limit),
       .settle_i    (settle),
@@ -286,12 +357,17 @@ module cm_mbist_bira
   // ===========================================================================
   // Allocation back end
   // ===========================================================================
-  logic                  walk_busy;
-  logic                  walk_found;
-  logic [1:0]            walk_row_used;
-  logic [1:0][ROW_W-1:0] walk_row;
-  logic [1:0]            walk_io_used;
-  logic [1:0][ IO_W-1:0] walk_io;
+  logic                                       walk_busy;
+  logic                                       walk_found;
+  logic [                     1:0]            walk_row_used;
+  logic [                     1:0][ROW_W-1:0] walk_row;
+  logic [                     1:0]            walk_io_used;
+  logic [                     1:0][ IO_W-1:0] walk_io;
+  logic [$clog2(FSTORE_DEPTH)-1:0]            walk_index;
+
+  // The store read port belongs to the walk while it runs and points at
+  // slot 0 otherwise, where a sweep starts
+  assign read_index = walk_busy ? walk_index : '0;
 
   cm_mbist_bira_alloc u_alloc (
       .clk_i          (clk_i),
@@ -299,7 +375,7 @@ module cm_mbist_bira
       .clear_i        (mem_start_i),
       .start_i        (walk_start),
       .cell_valid_i   (cell_valid),
-      .read_index_o   (read_index),
+      .read_index_o   (walk_index),
       .read_row_i     (read_row),
       .read_io_i      (read_io),
       .mr_row_en_i    (mr_row_en),
@@ -332,7 +408,7 @@ module cm_mbist_bira
 
     case (an_state_q)
       AN_IDLE: begin
-        if (analyze_d && !head_valid && !mr_busy) begin
+        if (analyze_d && (level_q == '0) && !mr_busy) begin
           analyze_d  = 1'b0;
           settle     = 1'b1;
           an_state_d = AN_SETTLE;
@@ -389,7 +465,7 @@ module cm_mbist_bira
 
   assign repairable = !mr_fail && walk_found;
   assign done_o     = (an_state_q == AN_DONE);
-  assign busy_o     = head_valid || mr_busy;
+  assign busy_o     = (level_q != '0) || mr_busy;
 
   // Zero outside done, so the repair unit can tell a result from none
   always_comb begin
@@ -501,6 +577,11 @@ module cm_mbist_bira
 
   `CM_ASSERT(a_queue_no_overflow, push |-> (level_q < LEVEL_W'(DEPTH)), clk_i, rst_ni)
   `CM_ASSERT(a_credit_holds, (SUM_W'(level_q) + SUM_W'(inflight_i)) <= SUM_W'(DEPTH), clk_i, rst_ni)
+  `CM_ASSERT(a_file_no_overflow, push |-> (filed < LEVEL_W'(FILE_DEPTH)), clk_i, rst_ni)
+  `CM_ASSERT(a_head_filled, !head_valid_q |-> (filed <= LEVEL_W'(1'b1)), clk_i, rst_ni)
+  `CM_ASSERT(a_head_held, (head_valid_q && !pop && !mem_start_i) |=> head_valid_q && $stable(head_q
+                                                                                                ),
+             clk_i, rst_ni)
   `CM_ASSERT(a_fail_in_flight, push |-> (inflight_i != '0), clk_i, rst_ni)
   `CM_ASSERT(a_done_after_analyze, done_o |-> analyze_seen_q, clk_i, rst_ni)
   `CM_ASSERT(a_repair_holds, (done_o && result_o.repairable) |-> repair_holds, clk_i, rst_ni)

@@ -154,6 +154,8 @@ module cm_mbist_bira_alloc
   logic   [           1:0]            col_used_d;
   logic   [           1:0][ IO_W-1:0] col_line_q;
   logic   [           1:0][ IO_W-1:0] col_line_d;
+  logic   [           1:0]            row_line_we;
+  logic   [           1:0]            col_line_we;
 
   // ===========================================================================
   // Walk step
@@ -250,18 +252,20 @@ module cm_mbist_bira_alloc
   logic walk_fail;
 
   always_comb begin
-    state_d    = state_q;
-    found_d    = found_q;
-    kinds_d    = kinds_q;
-    row_swap_d = row_swap_q;
-    col_swap_d = col_swap_q;
-    step_d     = step_q;
-    done_d     = done_q;
-    row_used_d = row_used_q;
-    row_line_d = row_line_q;
-    col_used_d = col_used_q;
-    col_line_d = col_line_q;
-    walk_fail  = 1'b0;
+    state_d     = state_q;
+    found_d     = found_q;
+    kinds_d     = kinds_q;
+    row_swap_d  = row_swap_q;
+    col_swap_d  = col_swap_q;
+    step_d      = step_q;
+    done_d      = done_q;
+    row_used_d  = row_used_q;
+    row_line_d  = row_line_q;
+    col_used_d  = col_used_q;
+    col_line_d  = col_line_q;
+    row_line_we = '0;
+    col_line_we = '0;
+    walk_fail   = 1'b0;
 
     case (state_q)
       AL_IDLE: begin
@@ -288,10 +292,12 @@ module cm_mbist_bira_alloc
       // Must-repair lines take the first good spares of the order; two lines
       // of a kind take spares 0 and 1, lower line first
       AL_LOAD: begin
-        row_used_d = '0;
-        row_line_d = '0;
-        col_used_d = '0;
-        col_line_d = '0;
+        row_used_d  = '0;
+        row_line_d  = '0;
+        col_used_d  = '0;
+        col_line_d  = '0;
+        row_line_we = 2'b11;
+        col_line_we = 2'b11;
         if (mr_row_en_i[1]) begin
           row_used_d    = 2'b11;
           row_line_d[0] = mr_row_i[mr_row_low];
@@ -329,19 +335,21 @@ module cm_mbist_bira_alloc
           if (item_col_pos) begin
             walk_fail = 1'b1;
           end else begin
-            col_used_d[col_next] = 1'b1;
-            col_line_d[col_next] = item_io;
-            done_d[item]         = 1'b1;
-            step_d               = step_q + 3'd1;
+            col_used_d[col_next]  = 1'b1;
+            col_line_d[col_next]  = item_io;
+            col_line_we[col_next] = 1'b1;
+            done_d[item]          = 1'b1;
+            step_d                = step_q + 3'd1;
           end
         end else begin
           if (item_row_pos) begin
             walk_fail = 1'b1;
           end else begin
-            row_used_d[row_next] = 1'b1;
-            row_line_d[row_next] = item_row;
-            done_d[item]         = 1'b1;
-            step_d               = step_q + 3'd1;
+            row_used_d[row_next]  = 1'b1;
+            row_line_d[row_next]  = item_row;
+            row_line_we[row_next] = 1'b1;
+            done_d[item]          = 1'b1;
+            step_d                = step_q + 3'd1;
           end
         end
 
@@ -386,9 +394,7 @@ module cm_mbist_bira_alloc
       step_q     <= '0;
       done_q     <= '0;
       row_used_q <= '0;
-      row_line_q <= '0;
       col_used_q <= '0;
-      col_line_q <= '0;
     end else begin
       state_q    <= state_d;
       found_q    <= found_d;
@@ -398,10 +404,50 @@ module cm_mbist_bira_alloc
       step_q     <= step_d;
       done_q     <= done_d;
       row_used_q <= row_used_d;
-      row_line_q <= row_line_d;
       col_used_q <= col_used_d;
-      col_line_q <= col_line_d;
     end
+  end
+
+  // Lines load at the start of a candidate and when the walk takes a spare,
+  // behind clock gates
+  for (genvar k = 0; k < 2; k++) begin : g_line
+    logic             row_clk;
+    logic             col_clk;
+    logic [ROW_W-1:0] row_q;
+    logic [ IO_W-1:0] col_q;
+
+    cm_clk_gate u_row_clk_gate (
+        .clk_i    (clk_i),
+        .en_i     (row_line_we[k]),
+        .test_en_i(1'b0),
+        .clk_o    (row_clk)
+    );
+
+    cm_clk_gate u_col_clk_gate (
+        .clk_i    (clk_i),
+        .en_i     (col_line_we[k]),
+        .test_en_i(1'b0),
+        .clk_o    (col_clk)
+    );
+
+    always_ff @(posedge row_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        row_q <= '0;
+      end else begin
+        row_q <= (state_q == AL_LOAD) ? row_line_d[k] : item_row;
+      end
+    end
+
+    always_ff @(posedge col_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        col_q <= '0;
+      end else begin
+        col_q <= (state_q == AL_LOAD) ? col_line_d[k] : item_io;
+      end
+    end
+
+    assign row_line_q[k] = row_q;
+    assign col_line_q[k] = col_q;
   end
 
   // ===========================================================================
