@@ -18,7 +18,6 @@ module cm_mbist_cmp
     // verilator lint_on UNUSEDSIGNAL
     input  cm_op_tag_t               tag_i,
     input  logic        [DATA_W-1:0] rdata_i,
-    input  logic        [DATA_W-1:0] expect_i,
     output cm_cmp_out_t              out_o,
     output cm_fsum_t                 fsum_o,
     output logic                     busy_o
@@ -31,6 +30,20 @@ module cm_mbist_cmp
   localparam int unsigned HIGH_N = 1 << HIGH_W;
   localparam int unsigned WIDTH_HIGH_W = WIDTH_W - LOW_W;
   localparam int unsigned SPARE_COLS = 2;
+
+  // ===========================================================================
+  // Stage 1: expected data
+  // ===========================================================================
+  // Returning data is registered only as its syndrome, so the stage 1
+  // registers are the controller's return register. The read data comes
+  // straight from the bus and meets one XOR and one AND before the flop.
+  logic [DATA_W-1:0] expect_data;
+
+  cm_mbist_bkg u_expect (
+      .bkg_i (tag_i.bkg),
+      .pol_i (tag_i.pol),
+      .data_o(expect_data)
+  );
 
   // ===========================================================================
   // Stage 1: syndrome
@@ -66,7 +79,7 @@ module cm_mbist_cmp
     assign read_mask[i] = high_below[i/LOW_N] || (high_equal[i/LOW_N] && low_below[i%LOW_N]);
   end
 
-  assign syndrome_d = (expect_i ^ rdata_i) & read_mask;
+  assign syndrome_d = (expect_data ^ rdata_i) & read_mask;
 
   // verilator lint_off UNUSEDSIGNAL
   // The polarity is spent on the expected data before this register

@@ -92,6 +92,9 @@ module cm_mbist_regs
   localparam int unsigned SIG_W = $bits(cm_signature_t);
   localparam int unsigned RESULT_W = $bits(cm_result_e);
   localparam int unsigned RESULT_PER = APB_DW / RESULT_W;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned MEM_EN_LANES = NUM_MEMS / BYTE_W;
+  localparam int unsigned PAUSE_LANES = PAUSE_W / BYTE_W;
 
   localparam logic [CTRL_W-1:0] CTRL_RESET = 4'h4;
   localparam logic [PAUSE_W-1:0] PAUSE_LEN_RESET = 24'h00_0400;
@@ -218,7 +221,7 @@ module cm_mbist_regs
   logic              cmd_abort;
   logic              access_error;
   logic              write_ok;
-  logic [APB_DW-1:0] byte_mask;
+  logic [CTRL_W-1:0] lane0_mask;
 
   assign busy      = status_i.busy || start_q;
   assign cmd_start = pwdata_i[CMD_START] && pstrb_i[0];
@@ -233,67 +236,104 @@ module cm_mbist_regs
     end
   end
 
-  assign write_ok = access_first && pwrite_i && !access_error;
+  assign write_ok   = access_first && pwrite_i && !access_error;
 
-  always_comb begin
-    for (int unsigned b = 0; b < APB_DW / 8; b++) begin
-      byte_mask[8*b+:8] = {8{pstrb_i[b]}};
-    end
-  end
+  // CTRL, IRQ_EN and IRQ_STATUS sit in byte lane 0
+  assign lane0_mask = {CTRL_W{pstrb_i[0]}};
 
   // ===========================================================================
   // Configuration registers
   // ===========================================================================
   logic [CTRL_W-1:0]   ctrl_d;
   logic [CTRL_W-1:0]   ctrl_q;
-  logic [NUM_MEMS-1:0] mem_en_d;
-  logic [NUM_MEMS-1:0] mem_en_q;
-  logic [PAUSE_W-1:0]  pause_len_d;
-  logic [PAUSE_W-1:0]  pause_len_q;
+  logic [NUM_MEMS-1:0] mem_en;
+  logic [PAUSE_W-1:0]  pause_len;
   logic [IRQ_W-1:0]    irq_en_d;
   logic [IRQ_W-1:0]    irq_en_q;
 
   always_comb begin
-    ctrl_d      = ctrl_q;
-    mem_en_d    = mem_en_q;
-    pause_len_d = pause_len_q;
-    irq_en_d    = irq_en_q;
+    ctrl_d   = ctrl_q;
+    irq_en_d = irq_en_q;
 
     if (write_ok && hit_ctrl) begin
-      ctrl_d = (ctrl_q & ~byte_mask[CTRL_W-1:0]) | (pwdata_i[CTRL_W-1:0] & byte_mask[CTRL_W-1:0]);
-    end
-
-    if (write_ok && hit_mem_en) begin
-      mem_en_d = ((mem_en_q & ~byte_mask) | (pwdata_i & byte_mask)) & MEM_PRESENT;
-    end
-
-    if (write_ok && hit_pause_len) begin
-      pause_len_d = (pause_len_q & ~byte_mask[PAUSE_W-1:0]) |
-                    (pwdata_i[PAUSE_W-1:0] & byte_mask[PAUSE_W-1:0]);
+      ctrl_d = (ctrl_q & ~lane0_mask) | (pwdata_i[CTRL_W-1:0] & lane0_mask);
     end
 
     if (write_ok && hit_irq_en) begin
-      irq_en_d = (irq_en_q & ~byte_mask[IRQ_W-1:0]) | (pwdata_i[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]);
+      irq_en_d = (irq_en_q & ~lane0_mask[IRQ_W-1:0]) | (pwdata_i[IRQ_W-1:0] & lane0_mask[IRQ_W-1:0]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_q      <= CTRL_RESET;
-      mem_en_q    <= MEM_PRESENT;
-      pause_len_q <= PAUSE_LEN_RESET;
-      irq_en_q    <= '0;
+      ctrl_q   <= CTRL_RESET;
+      irq_en_q <= '0;
     end else begin
-      ctrl_q      <= ctrl_d;
-      mem_en_q    <= mem_en_d;
-      pause_len_q <= pause_len_d;
-      irq_en_q    <= irq_en_d;
+      ctrl_q   <= ctrl_d;
+      irq_en_q <= irq_en_d;
     end
   end
 
+  // Byte lanes of MEM_EN and PAUSE_LEN, each behind its own clock gate. Every
+  // clock gate also opens in reset, because a simulator applies a reset that
+  // is low from time zero only at a clock edge.
+  for (genvar b = 0; b < MEM_EN_LANES; b++) begin : g_mem_en_lane
+    localparam logic [BYTE_W-1:0] PRESENT = MEM_PRESENT[BYTE_W*b+:BYTE_W];
+
+    logic              lane_we;
+    logic              lane_clk;
+    logic [BYTE_W-1:0] lane_q;
+
+    assign lane_we = write_ok && hit_mem_en && pstrb_i[b];
+
+    cm_clk_gate u_clk_gate (
+        .clk_i    (clk_i),
+        .en_i     (lane_we || !rst_ni),
+        .test_en_i(1'b0),
+        .clk_o    (lane_clk)
+    );
+
+    always_ff @(posedge lane_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_q <= PRESENT;
+      end else begin
+        lane_q <= pwdata_i[BYTE_W*b+:BYTE_W] & PRESENT;
+      end
+    end
+
+    assign mem_en[BYTE_W*b+:BYTE_W] = lane_q;
+  end
+
+  for (genvar b = 0; b < PAUSE_LANES; b++) begin : g_pause_lane
+    localparam logic [BYTE_W-1:0] RESET_VALUE = PAUSE_LEN_RESET[BYTE_W*b+:BYTE_W];
+
+    logic              lane_we;
+    logic              lane_clk;
+    logic [BYTE_W-1:0] lane_q;
+
+    assign lane_we = write_ok && hit_pause_len && pstrb_i[b];
+
+    cm_clk_gate u_clk_gate (
+        .clk_i    (clk_i),
+        .en_i     (lane_we || !rst_ni),
+        .test_en_i(1'b0),
+        .clk_o    (lane_clk)
+    );
+
+    always_ff @(posedge lane_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_q <= RESET_VALUE;
+      end else begin
+        lane_q <= pwdata_i[BYTE_W*b+:BYTE_W];
+      end
+    end
+
+    assign pause_len[BYTE_W*b+:BYTE_W] = lane_q;
+  end
+
   assign cfg_o = '{
-          pause_len: pause_len_q,
-          mem_en: mem_en_q,
+          pause_len: pause_len,
+          mem_en: mem_en,
           spare_en: ctrl_q[CTRL_SPARE_EN],
           repair_en: ctrl_q[CTRL_REPAIR_EN],
           alg: cm_alg_e'(ctrl_q[CTRL_ALG]),
@@ -335,33 +375,40 @@ module cm_mbist_regs
   // ===========================================================================
   // Diagnosis counters
   // ===========================================================================
+  // Each counter clocks only when it clears or steps
   logic [NUM_CNT-1:0]            count_event;
-  logic [NUM_CNT-1:0][CNT_W-1:0] count_d;
-  logic [NUM_CNT-1:0][CNT_W-1:0] count_q;
+  logic [NUM_CNT-1:0][CNT_W-1:0] count;
 
   assign count_event[CNT_FAIL]   = ev_fail_i;
   assign count_event[CNT_RECORD] = ev_record_i;
   assign count_event[CNT_PART]   = ev_partial_i;
   assign count_event[CNT_GROUP]  = ev_group_i;
 
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CNT; c++) begin
-      if (start_q) begin
-        count_d[c] = '0;
-      end else if (count_event[c] && !(&count_q[c])) begin
-        count_d[c] = count_q[c] + 1'b1;
+  for (genvar c = 0; c < NUM_CNT; c++) begin : g_count
+    logic             count_we;
+    logic             count_clk;
+    logic [CNT_W-1:0] count_q;
+
+    assign count_we = start_q || (count_event[c] && !(&count_q));
+
+    cm_clk_gate u_clk_gate (
+        .clk_i    (clk_i),
+        .en_i     (count_we || !rst_ni),
+        .test_en_i(1'b0),
+        .clk_o    (count_clk)
+    );
+
+    always_ff @(posedge count_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+      end else if (start_q) begin
+        count_q <= '0;
       end else begin
-        count_d[c] = count_q[c];
+        count_q <= count_q + 1'b1;
       end
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else begin
-      count_q <= count_d;
-    end
+    assign count[c] = count_q;
   end
 
   // ===========================================================================
@@ -382,7 +429,7 @@ module cm_mbist_regs
   assign irq_set[IRQ_ERROR] = done_rise && (status_i.err != '0);
 
   assign irq_write    = write_ok && hit_irq_status;
-  assign irq_clear    = pwdata_i[IRQ_W-1:0] & byte_mask[IRQ_W-1:0] & {IRQ_W{irq_write}};
+  assign irq_clear    = pwdata_i[IRQ_W-1:0] & lane0_mask[IRQ_W-1:0] & {IRQ_W{irq_write}};
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -413,8 +460,8 @@ module cm_mbist_regs
     end else begin
       case (word_addr)
         OFS_CTRL:       read_data[CTRL_W-1:0] = ctrl_q;
-        OFS_MEM_EN:     read_data[NUM_MEMS-1:0] = mem_en_q;
-        OFS_PAUSE_LEN:  read_data[PAUSE_W-1:0] = pause_len_q;
+        OFS_MEM_EN:     read_data[NUM_MEMS-1:0] = mem_en;
+        OFS_PAUSE_LEN:  read_data[PAUSE_W-1:0] = pause_len;
         OFS_STATUS: begin
           read_data[STATUS_BUSY]                     = status_i.busy;
           read_data[STATUS_DONE]                     = status_i.done;
@@ -431,24 +478,24 @@ module cm_mbist_regs
         OFS_SIG0:       read_data = last_sig_i[APB_DW-1:0];
         OFS_SIG1:       read_data[SIG_W-APB_DW-1:0] = last_sig_i[SIG_W-1:APB_DW];
         OFS_SPARE:      read_data[SPARE_W-1:0] = spare_health_i;
-        OFS_FAIL_CNT:   read_data = count_q[CNT_FAIL];
-        OFS_REC_CNT:    read_data = count_q[CNT_RECORD];
-        OFS_PART_CNT:   read_data = count_q[CNT_PART];
-        OFS_GRP_CNT:    read_data = count_q[CNT_GROUP];
+        OFS_FAIL_CNT:   read_data = count[CNT_FAIL];
+        OFS_REC_CNT:    read_data = count[CNT_RECORD];
+        OFS_PART_CNT:   read_data = count[CNT_PART];
+        OFS_GRP_CNT:    read_data = count[CNT_GROUP];
         OFS_ID:         read_data = BLOCK_ID;
         default:        read_data = '0;
       endcase
     end
   end
 
+  // The read data register loads in every cycle, without an enable. Its value
+  // is the one decoded in the first access cycle whenever PREADY is high.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
     end else begin
-      if (access_first && !pwrite_i) begin
-        prdata_q <= read_data;
-      end
+      prdata_q  <= read_data;
       pslverr_q <= access_first && access_error;
     end
   end
@@ -462,12 +509,13 @@ module cm_mbist_regs
   // ===========================================================================
   `CM_STATIC_ASSERT(s_ucode_window, OFS_UCODE[UCODE_LSB-1:0] == '0)
   `CM_STATIC_ASSERT(s_result_split, NUM_MEMS == 2 * RESULT_PER)
+  `CM_STATIC_ASSERT(s_lane0_fields, IRQ_W <= CTRL_W && CTRL_W <= BYTE_W)
+  `CM_STATIC_ASSERT(s_lanes_whole, NUM_MEMS % BYTE_W == 0 && PAUSE_W % BYTE_W == 0)
 
   // APB master
   `CM_ASSERT(a_apb_enable_with_select, penable_i |-> psel_i, clk_i, rst_ni)
   `CM_ASSERT(a_apb_setup_first, psel_i && $rose(penable_i) |-> $past(psel_i && !penable_i), clk_i,
              rst_ni)
-  `CM_ASSERT(a_apb_enable_drop, psel_i && penable_i && pready_o |=> !penable_i, clk_i, rst_ni)
   `CM_ASSERT(a_apb_setup_hold, psel_i && !penable_i |=> psel_i && penable_i && $stable(paddr_i)
                                && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i),
              clk_i, rst_ni)
@@ -492,7 +540,7 @@ module cm_mbist_regs
   `CM_ASSERT(a_error_stable,
              pslverr_o |-> $stable(cfg_o) && $stable(irq_en_q) && !$past(ucode_we_o)
              && !abort_q && (($past(irq_status_q) & ~irq_status_q) == '0), clk_i, rst_ni)
-  `CM_ASSERT(a_mem_en_present, (mem_en_q & ~MEM_PRESENT) == '0, clk_i, rst_ni)
+  `CM_ASSERT(a_mem_en_present, (mem_en & ~MEM_PRESENT) == '0, clk_i, rst_ni)
 
   // Outputs known
   `CM_ASSERT_KNOWN(a_pready_known, pready_o, clk_i, rst_ni)

@@ -512,7 +512,6 @@ module cm_mbist_seq
       aborted_q       <= 1'b0;
       err_q           <= '0;
       result_q        <= '0;
-      run_cfg_q       <= '0;
       todo_q          <= '0;
       tested_q        <= 1'b0;
       any_fail_q      <= 1'b0;
@@ -520,10 +519,6 @@ module cm_mbist_seq
       abort_pending_q <= 1'b0;
       request_sent_q  <= 1'b0;
       fuse_ready_q    <= 1'b1;
-      fuse_value_q    <= '0;
-      mem_q           <= '0;
-      mem_cfg_q       <= '0;
-      last_pass_q     <= '0;
       sel_q           <= '0;
       run_q           <= RUN_MAIN;
       mem_start_q     <= 1'b0;
@@ -542,7 +537,6 @@ module cm_mbist_seq
       aborted_q       <= aborted_d;
       err_q           <= err_d;
       result_q        <= result_d;
-      run_cfg_q       <= run_cfg_d;
       todo_q          <= todo_d;
       tested_q        <= tested_d;
       any_fail_q      <= any_fail_d;
@@ -550,10 +544,6 @@ module cm_mbist_seq
       abort_pending_q <= abort_pending_d;
       request_sent_q  <= request_sent_d;
       fuse_ready_q    <= (state_d == ST_IDLE) && !busy_d;
-      fuse_value_q    <= fuse_value_d;
-      mem_q           <= mem_d;
-      mem_cfg_q       <= mem_cfg_d;
-      last_pass_q     <= last_pass_d;
       sel_q           <= sel_d;
       run_q           <= run_d;
       mem_start_q     <= mem_start_d;
@@ -564,6 +554,72 @@ module cm_mbist_seq
       op_q1           <= op_issued;
       op_q2           <= op_q1;
       rload_q1        <= rload_o;
+    end
+  end
+
+  // Loaded registers, each group behind its own clock gate. The enables
+  // repeat the conditions under which the control block above loads them.
+  // Every clock gate also opens in reset, because a simulator applies a reset
+  // that is low from time zero only at a clock edge.
+  logic state_step;
+  logic cfg_load;
+  logic fuse_load;
+  logic mem_load;
+  logic cfg_clk;
+  logic fuse_clk;
+  logic mem_clk;
+
+  assign state_step = !(abort_now && !fuse_state);
+  assign cfg_load   = start_accept;
+  assign fuse_load  = state_step && (state_q == ST_IDLE) && fuse_valid_i && fuse_ready_q;
+  assign mem_load   = start_accept || (state_step && (state_q == ST_SELECT) && (todo_q != '0));
+
+  cm_clk_gate u_cfg_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (cfg_load || !rst_ni),
+      .test_en_i(1'b0),
+      .clk_o    (cfg_clk)
+  );
+
+  cm_clk_gate u_fuse_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (fuse_load || !rst_ni),
+      .test_en_i(1'b0),
+      .clk_o    (fuse_clk)
+  );
+
+  cm_clk_gate u_mem_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (mem_load || !rst_ni),
+      .test_en_i(1'b0),
+      .clk_o    (mem_clk)
+  );
+
+  always_ff @(posedge cfg_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_cfg_q <= '0;
+    end else begin
+      run_cfg_q <= run_cfg_d;
+    end
+  end
+
+  always_ff @(posedge fuse_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fuse_value_q <= '0;
+    end else begin
+      fuse_value_q <= fuse_value_d;
+    end
+  end
+
+  always_ff @(posedge mem_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_q       <= '0;
+      mem_cfg_q   <= '0;
+      last_pass_q <= '0;
+    end else begin
+      mem_q       <= mem_d;
+      mem_cfg_q   <= mem_cfg_d;
+      last_pass_q <= last_pass_d;
     end
   end
 
@@ -625,6 +681,11 @@ module cm_mbist_seq
   `CM_ASSERT(a_fuse_ready_idle, fuse_ready_o |-> !busy_q && state_q == ST_IDLE, clk_i, rst_ni)
   `CM_ASSERT(a_done_not_busy, !(done_q && busy_q), clk_i, rst_ni)
   `CM_ASSERT(a_go_done, go_q |-> done_q, clk_i, rst_ni)
+  `CM_ASSERT(a_cfg_hold, !cfg_load |-> run_cfg_d == run_cfg_q, clk_i, rst_ni)
+  `CM_ASSERT(a_fuse_hold, !fuse_load |-> fuse_value_d == fuse_value_q, clk_i, rst_ni)
+  `CM_ASSERT(a_mem_hold,
+             !mem_load |-> mem_d == mem_q && mem_cfg_d == mem_cfg_q && last_pass_d == last_pass_q,
+             clk_i, rst_ni)
   `CM_ASSERT_KNOWN(a_sel_known, sel_o, clk_i, rst_ni)
   `CM_ASSERT_KNOWN(a_status_known, status_o, clk_i, rst_ni)
   `CM_ASSERT_KNOWN(a_rload_known, rload_o, clk_i, rst_ni)

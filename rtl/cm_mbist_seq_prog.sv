@@ -86,17 +86,53 @@ module cm_mbist_seq_prog
   // ===========================================================================
   // Microcode store
   // ===========================================================================
-  cm_uc_word_t [UCODE_DEPTH-1:0] store_q;
+  // A write is registered before it lands, one cycle later, so that the
+  // enable of every word's clock gate leaves a flop. Every clock gate also
+  // opens in reset, because a simulator applies a reset that is low from time
+  // zero only at a clock edge.
+  logic                          write_q;
+  logic        [   UCODE_AW-1:0] write_addr_q;
+  cm_uc_word_t                   write_data_q;
+  cm_uc_word_t [UCODE_DEPTH-1:0] store;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      store_q <= '0;
-    end else if (ucode_we_i) begin
-      store_q[ucode_addr_i] <= ucode_wdata_i;
+      write_q      <= 1'b0;
+      write_addr_q <= '0;
+      write_data_q <= '0;
+    end else begin
+      write_q      <= ucode_we_i;
+      write_addr_q <= ucode_addr_i;
+      write_data_q <= ucode_wdata_i;
     end
   end
 
-  assign ucode_rdata_o = store_q[ucode_addr_i];
+  for (genvar w = 0; w < UCODE_DEPTH; w++) begin : g_store
+    logic        word_we;
+    logic        word_clk;
+    cm_uc_word_t word_q;
+
+    assign word_we = write_q && (write_addr_q == UCODE_AW'(unsigned'(w)));
+
+    cm_clk_gate u_clk_gate (
+        .clk_i    (clk_i),
+        .en_i     (word_we || !rst_ni),
+        .test_en_i(1'b0),
+        .clk_o    (word_clk)
+    );
+
+    always_ff @(posedge word_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        word_q <= '0;
+      end else begin
+        word_q <= write_data_q;
+      end
+    end
+
+    assign store[w] = word_q;
+  end
+
+  assign ucode_rdata_o = store[ucode_addr_i];
 
   // ===========================================================================
   // Read ports
@@ -125,9 +161,9 @@ module cm_mbist_seq_prog
       first_word    = rom_word('0);
       last_elem_ptr = ROM_LAST_ELEM;
     end else begin
-      word          = store_q[read_ptr];
-      next_word     = store_q[next_ptr];
-      first_word    = store_q[0];
+      word          = store[read_ptr];
+      next_word     = store[next_ptr];
+      first_word    = store[0];
       last_elem_ptr = last_elem_ptr_q;
     end
   end
@@ -153,7 +189,7 @@ module cm_mbist_seq_prog
   // operation. The ROM's elements hold at most one read each.
   localparam int unsigned SLOTS = UCODE_DEPTH / 2;
 
-  logic [   SLOTS-1:0][RPOS_W-1:0] rlast_table_q;
+  logic [   SLOTS-1:0][RPOS_W-1:0] rlast_table;
   logic [  RCNT_W-1:0]             reads_q;
   logic [  RCNT_W-1:0]             reads_d;
   logic [UCODE_AW-1:0]             scan_elem_q;
@@ -230,11 +266,7 @@ module cm_mbist_seq_prog
       last_elem_ptr_q <= '0;
       reads_q         <= '0;
       scan_elem_q     <= '0;
-      rlast_table_q   <= '0;
     end else if (!check_run_i || check_done_o) begin
-      if (check_run_i && table_we) begin
-        rlast_table_q[scan_elem_q[UCODE_AW-1:1]] <= table_value;
-      end
       reads_q     <= '0;
       scan_elem_q <= '0;
       scan_ptr_q  <= '0;
@@ -252,10 +284,34 @@ module cm_mbist_seq_prog
       last_elem_ptr_q <= last_elem_ptr_d;
       reads_q         <= reads_d;
       scan_elem_q     <= scan_elem_d;
-      if (table_we) begin
-        rlast_table_q[scan_elem_q[UCODE_AW-1:1]] <= table_value;
+    end
+  end
+
+  // Read count table, one clock gate per slot
+  for (genvar t = 0; t < SLOTS; t++) begin : g_rlast
+    logic              slot_we;
+    logic              slot_clk;
+    logic [RPOS_W-1:0] slot_q;
+
+    assign slot_we = check_run_i && table_we &&
+                     (scan_elem_q[UCODE_AW-1:1] == (UCODE_AW - 1)'(unsigned'(t)));
+
+    cm_clk_gate u_clk_gate (
+        .clk_i    (clk_i),
+        .en_i     (slot_we || !rst_ni),
+        .test_en_i(1'b0),
+        .clk_o    (slot_clk)
+    );
+
+    always_ff @(posedge slot_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_q <= '0;
+      end else begin
+        slot_q <= table_value;
       end
     end
+
+    assign rlast_table[t] = slot_q;
   end
 
 
@@ -305,16 +361,16 @@ module cm_mbist_seq_prog
   logic                       op_read;
   logic                       issue;
 
-  assign decode_now  = (step_q == EL_DECODE) || (step_q == EL_PAUSE && pause_q == PAUSE_W'(1'b1));
-  assign pass_wrap   = (word.code == UC_END) && (pass_q != last_pass_i);
-  assign phase_end   = (word.code == UC_END) && (pass_q == last_pass_i);
-  assign decode_word = pass_wrap ? first_word : word;
-  assign decode_ptr  = pass_wrap ? '0 : ptr_q;
-  assign decode_rlast = (alg_i == ALG_ROM) ? '0 : rlast_table_q[decode_ptr[UCODE_AW-1:1]];
-  assign elem_base   = pass_wrap ? '1 : elem_q;
+  assign decode_now   = (step_q == EL_DECODE) || (step_q == EL_PAUSE && pause_q == PAUSE_W'(1'b1));
+  assign pass_wrap    = (word.code == UC_END) && (pass_q != last_pass_i);
+  assign phase_end    = (word.code == UC_END) && (pass_q == last_pass_i);
+  assign decode_word  = pass_wrap ? first_word : word;
+  assign decode_ptr   = pass_wrap ? '0 : ptr_q;
+  assign decode_rlast = (alg_i == ALG_ROM) ? '0 : rlast_table[decode_ptr[UCODE_AW-1:1]];
+  assign elem_base    = pass_wrap ? '1 : elem_q;
 
-  assign op_read     = (word.code == UC_READ);
-  assign issue       = (step_q == EL_OPS) && !abort_i && (!op_read || read_credit_i);
+  assign op_read      = (word.code == UC_READ);
+  assign issue        = (step_q == EL_OPS) && !abort_i && (!op_read || read_credit_i);
 
   always_comb begin
     step_d       = step_q;
@@ -451,6 +507,7 @@ module cm_mbist_seq_prog
   // ===========================================================================
   `CM_ASSERT(a_check_on_store, check_run_i |-> alg_i == ALG_STORE, clk_i, rst_ni)
   `CM_ASSERT(a_no_write_in_check, check_run_i |-> !ucode_we_i, clk_i, rst_ni)
+  `CM_ASSERT(a_no_landing_in_check, check_run_i |-> !write_q, clk_i, rst_ni)
   `CM_ASSERT(a_check_idle_step, check_run_i |-> step_q == EL_IDLE, clk_i, rst_ni)
   `CM_ASSERT(a_op_count_bound, op_count_q <= RCNT_W'(MAX_OPS), clk_i, rst_ni)
   `CM_ASSERT(a_single_cause, $onehot0(check_err_o), clk_i, rst_ni)

@@ -101,9 +101,7 @@ module cm_mbist_top
   logic            [    ADDR_W-1:0] op_addr;
   logic            [    DATA_W-1:0] op_wdata;
   cm_op_tag_t                       ret_tag;
-  logic            [    DATA_W-1:0] ret_data;
   logic                             tbus_busy;
-  logic            [    DATA_W-1:0] expect_data;
   cm_cmp_out_t                      cmp_out;
   cm_fsum_t                         fsum;
   logic                             cmp_busy;
@@ -261,9 +259,7 @@ module cm_mbist_top
       .rload_value_i(rload_value),
       .tbus_sel_o   (tbus_sel_o),
       .tbus_req_o   (tbus_req_o),
-      .tbus_rdata_i (tbus_rdata_i),
       .ret_tag_o    (ret_tag),
-      .ret_data_o   (ret_data),
       .busy_o       (tbus_busy)
   );
 
@@ -271,19 +267,12 @@ module cm_mbist_top
   // Comparator
   // ===========================================================================
 
-  cm_mbist_bkg u_bkg_expect (
-      .bkg_i (ret_tag.bkg),
-      .pol_i (ret_tag.pol),
-      .data_o(expect_data)
-  );
-
   cm_mbist_cmp u_cmp (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
       .mem_cfg_i(mem_cfg),
       .tag_i    (ret_tag),
-      .rdata_i  (ret_data),
-      .expect_i (expect_data),
+      .rdata_i  (tbus_rdata_i),
       .out_o    (cmp_out),
       .fsum_o   (fsum),
       .busy_o   (cmp_busy)
@@ -379,6 +368,11 @@ module cm_mbist_top
   `CM_ASSERT(a_inflight_bound, inflight <= INFLIGHT_W'(MAX_INFLIGHT), clk_i, rst_n)
   `CM_ASSERT_KNOWN(a_sel_known, tbus_sel_o, clk_i, rst_n)
   `CM_ASSERT(a_done_go, go_o |-> done_o, clk_i, rst_n)
+
+  // The master sees PREADY after the reset-input gate, so a transfer held
+  // across a reset is judged here rather than in the register port
+  `CM_ASSERT(a_apb_enable_drop, psel_i && penable_i && pready_o |=> !penable_i, clk_i, rst_ni)
+
   // The drain between phases relies on every operation below the sequencer
   // showing in pipe_busy
   `CM_ASSERT(a_busy_covers_compare, cmp_out.valid |-> pipe_busy, clk_i, rst_n)

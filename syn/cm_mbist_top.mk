@@ -40,11 +40,11 @@ ifeq ($(CM_BLOCK),controller)
     $(foreach unit,regs seq addr tbus cmp bira rep cam exp, \
       cm_mbist_$(unit)$$cm_mbist_top.u_$(unit)) \
     cm_mbist_bkg$$cm_mbist_top.u_bkg_write \
-    cm_mbist_bkg$$cm_mbist_top.u_bkg_expect \
     cm_mbist_hsc$$cm_mbist_top.u_exp.u_hsc
 
   export CORE_UTILIZATION = 45
-  export PLACE_DENSITY    = 0.60
+  export PLACE_DENSITY    = 0.55
+  export FASTROUTE_TCL    = $(CM_ROOT)/syn/cm_fastroute.tcl
 
 else ifeq ($(CM_BLOCK),collar)
   # Sized as the 1024x256 doppler buffer of the chip's memory table. The
