@@ -42,7 +42,8 @@ $(COV_VLT): $(COV_MK)
 	  'coverage_off -file "*cm_tb_*"' \
 	  'coverage_off -file "*cm_seq_tb*"' \
 	  'coverage_off -file "*cm_bira_tb*"' \
-	  'coverage_off -file "*cm_cov_hook*"' > $@
+	  'coverage_off -file "*cm_cov_hook*"' \
+	  'coverage_off -file "*formal/cm_*"' > $@
 
 # =============================================================================
 # Instrumented binaries

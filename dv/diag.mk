@@ -37,12 +37,15 @@ $(DIAG_CHECK): $(DV_DIR)/cpp/cm_diag_check.cpp $(DIAG_CPP_SRC) $(DIAG_DEP_SRC) $
 # Compression ratio on three 128 Kb memories
 # =============================================================================
 DIAG_RATIO_BIN := $(DIAG_BUILD)/ratio/Vcm_tb_ratio_top
-DIAG_RATIO_SV  := $(DV_DIR)/tb/cm_tb_macro.sv $(DV_DIR)/tb/cm_tb_ratio_top.sv
+DIAG_RATIO_SV  := $(DV_DIR)/tb/cm_tb_cfg_pkg.sv $(DV_DIR)/tb/cm_tb_macro.sv \
+                  $(DV_DIR)/tb/cm_tb_chain.sv $(DV_DIR)/tb/cm_tb_ratio_top.sv \
+                  $(DV_CHECK_SRC)
 DIAG_RATIO_CPP := $(DV_DIR)/cpp/cm_ratio_main.cpp $(DIAG_CPP_SRC) $(DIAG_DEP_SRC)
 DIAG_RATIO_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(DV_SEED)
 
 $(DIAG_RATIO_BIN): $(DV_RTL_LIST) $(DV_RTL_SRC) $(DIAG_RATIO_SV) $(DIAG_RATIO_CPP) $(DIAG_HDR) \
                    $(DV_RTL_DIR)/cm_assert.svh
+	@mkdir -p $(DIAG_BUILD)/ratio
 	$(VERILATOR) --cc --exe --build -j $(DV_JOBS) \
 	  --top-module cm_tb_ratio_top --prefix Vcm_tb_ratio_top \
 	  --assert --x-assign unique --x-initial unique -I$(DV_RTL_DIR) \

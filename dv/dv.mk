@@ -17,9 +17,17 @@ DV_RTL_LIST := $(DV_RTL_DIR)/cm_mbist_top.f \
 DV_RTL_SRC   = $(addprefix $(DV_RTL_DIR)/,$(shell awk '!/^[[:space:]]*(\#|\/\/|\+)/ && NF && !seen[$$1]++ \
                  { print $$1 }' $(DV_RTL_LIST) 2>/dev/null))
 
+# Checkers of the formal proofs, bound into every CAM and exporter
+DV_CHECK_SRC := $(DV_DIR)/formal/cm_cam_props.sv \
+                $(DV_DIR)/formal/cm_cam_bind.sv \
+                $(DV_DIR)/formal/cm_exp_props.sv \
+                $(DV_DIR)/formal/cm_exp_bind.sv
+
 DV_TB_SRC   := $(DV_DIR)/tb/cm_tb_cfg_pkg.sv \
                $(DV_DIR)/tb/cm_tb_macro.sv \
-               $(DV_DIR)/tb/cm_tb_top.sv
+               $(DV_DIR)/tb/cm_tb_chain.sv \
+               $(DV_DIR)/tb/cm_tb_top.sv \
+               $(DV_CHECK_SRC)
 
 DV_CPP_SRC   = $(DV_DIR)/cpp/cm_main.cpp \
                $(DV_DIR)/cpp/cm_harness.cpp \
@@ -100,7 +108,7 @@ DV_MODEL_CHECK := $(DV_SEQ_BUILD)/cm_ref_model_test
 DV_CASES       := $(abspath $(DV_DIR)/tests/cases)
 
 DV_SEQ_RTL_SRC  = $(DV_RTL_DIR)/cm_mbist_pkg.sv $(DV_RTL_DIR)/cm_mbist_chip_pkg.sv \
-                  $(sort $(wildcard $(DV_RTL_DIR)/cm_mbist_seq*.sv))
+                  $(DV_RTL_DIR)/cm_clk_gate.sv $(sort $(wildcard $(DV_RTL_DIR)/cm_mbist_seq*.sv))
 DV_SEQ_CPP_SRC  = $(DV_DIR)/seq/cm_seq_bench.cpp $(DV_DIR)/model/cm_ref_model.cpp \
                   $(DV_DIR)/cpp/cm_mem_cfg.cpp $(DV_DIR)/cpp/cm_macro_model.cpp
 

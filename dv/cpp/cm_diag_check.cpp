@@ -42,16 +42,6 @@ std::string bit_text(const std::vector<bool>& v) {
   return s;
 }
 
-MemCfg shape(unsigned addr_bits, unsigned col_bits, unsigned width, unsigned latency = 1) {
-  MemCfg c;
-  c.present   = true;
-  c.addr_bits = addr_bits;
-  c.col_bits  = col_bits;
-  c.width     = width;
-  c.latency   = latency;
-  return c;
-}
-
 // =============================================================================
 // Compressor codes
 // =============================================================================
@@ -101,7 +91,7 @@ void check_codes() {
 // =============================================================================
 void check_layout() {
   MemTable table(kNumMems);
-  table[5] = shape(9, 1, 8);
+  table[5] = mem_entry(9, 1, 8);
   Group g;
   g.mem   = 5;
   g.pass  = 3;
@@ -138,13 +128,13 @@ void check_layout() {
 // =============================================================================
 void check_round_trip() {
   MemTable table(kNumMems);
-  table[0]  = shape(8, 0, 8);
-  table[2]  = shape(9, 1, 36, 2);
-  table[6]  = shape(10, 2, 64, 3);
-  table[11] = shape(8, 3, 128);
-  table[19] = shape(9, 2, 256, 2);
-  table[31] = shape(12, 3, 16, 3);
-  table[20] = shape(14, 0, 9);
+  table[0]  = mem_entry(8, 0, 8);
+  table[2]  = mem_entry(9, 1, 36, 2);
+  table[6]  = mem_entry(10, 2, 64, 3);
+  table[11] = mem_entry(8, 3, 128);
+  table[19] = mem_entry(9, 2, 256, 2);
+  table[31] = mem_entry(12, 3, 16, 3);
+  table[20] = mem_entry(14, 0, 9);
   Rng rng(0xd1a9ull);
   std::vector<Group> groups;
   const unsigned mems[] = {0, 2, 6, 11, 19, 31, 20};

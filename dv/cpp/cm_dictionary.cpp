@@ -24,18 +24,6 @@ constexpr unsigned kVictimBit    = 1;
 constexpr unsigned kAggressorBit = 2;
 constexpr unsigned kDictWidth    = 8;
 
-MemCfg dict_memory() {
-  MemCfg c;
-  c.present   = true;
-  c.addr_bits = kDictAddrBits;
-  c.col_bits  = 0;
-  c.width     = kDictWidth;
-  c.latency   = 1;
-  c.stages    = 0;
-  c.name      = "dictionary";
-  return c;
-}
-
 CellRef dict_cell(uint32_t addr, unsigned bit) {
   CellRef r;
   r.prow = addr;
@@ -193,7 +181,7 @@ void Dictionary::build() {
 
 Dictionary::Entry Dictionary::simulate(DictType t, Relation r, bool bv, bool ba, bool sv,
                                        bool sa) const {
-  const MemCfg c = dict_memory();
+  const MemCfg c = mem_entry(kDictAddrBits, 0, kDictWidth, 1, 0, false, 0, 0, "dictionary");
   MacroModel m(c, 0x0d1c7ull);
   Word data = zero_word();
   set_bit(data, kVictimBit, bv);

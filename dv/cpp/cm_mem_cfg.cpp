@@ -64,8 +64,8 @@ std::string MemCfg::describe() const {
   return buf;
 }
 
-static MemCfg entry(unsigned a, unsigned c, unsigned w, unsigned l, unsigned s, bool swap,
-                    uint32_t rx, uint32_t cx, const char* name) {
+MemCfg mem_entry(unsigned a, unsigned c, unsigned w, unsigned l, unsigned s, bool swap,
+                 uint32_t rx, uint32_t cx, const char* name) {
   MemCfg e;
   e.present   = true;
   e.addr_bits = a;
@@ -88,12 +88,12 @@ static MemCfg entry(unsigned a, unsigned c, unsigned w, unsigned l, unsigned s, 
 const MemTable& test_table() {
   static const MemTable t = [] {
     MemTable v(kNumMems);
-    v[0]  = entry( 8, 0,   8, 1, 0, true,  0x05a, 0x0, "t_256x8");
-    v[2]  = entry( 9, 1,  36, 2, 0, false, 0x0c3, 0x1, "t_512x36");
-    v[6]  = entry(10, 2,  64, 3, 1, true,  0x0a5, 0x2, "t_1024x64");
-    v[11] = entry( 8, 3, 128, 1, 1, false, 0x013, 0x5, "t_256x128");
-    v[19] = entry( 9, 2, 256, 2, 3, true,  0x06c, 0x3, "t_512x256");
-    v[31] = entry(12, 3,  16, 3, 3, false, 0x1b5, 0x6, "t_4096x16");
+    v[0]  = mem_entry( 8, 0,   8, 1, 0, true,  0x05a, 0x0, "t_256x8");
+    v[2]  = mem_entry( 9, 1,  36, 2, 0, false, 0x0c3, 0x1, "t_512x36");
+    v[6]  = mem_entry(10, 2,  64, 3, 1, true,  0x0a5, 0x2, "t_1024x64");
+    v[11] = mem_entry( 8, 3, 128, 1, 1, false, 0x013, 0x5, "t_256x128");
+    v[19] = mem_entry( 9, 2, 256, 2, 3, true,  0x06c, 0x3, "t_512x256");
+    v[31] = mem_entry(12, 3,  16, 3, 3, false, 0x1b5, 0x6, "t_4096x16");
     return v;
   }();
   return t;
@@ -103,38 +103,38 @@ const MemTable& test_table() {
 const MemTable& chip_table() {
   static const MemTable t = [] {
     MemTable v(kNumMems);
-    v[31] = entry(12, 2,  64, 3, 3, true,  0x01e1, 0x3, "trace_buf");
-    v[30] = entry(11, 3,  32, 3, 3, false, 0x006c, 0x2, "eth_tx");
-    v[29] = entry(11, 3,  32, 3, 3, true,  0x00f3, 0x5, "eth_rx");
-    v[28] = entry(10, 2, 128, 2, 3, false, 0x00a6, 0x2, "cpu_cache_dat");
-    v[27] = entry( 8, 1,  22, 1, 3, true,  0x0059, 0x1, "cpu_cache_tag");
-    v[26] = entry(13, 3,  32, 2, 3, false, 0x01d2, 0x4, "cpu_dtcm");
-    v[25] = entry(13, 3,  32, 2, 3, true,  0x02e5, 0x7, "cpu_itcm");
-    v[24] = entry( 9, 2,  96, 1, 3, false, 0x002d, 0x3, "dma_desc");
-    v[23] = entry( 8, 0,   8, 1, 2, true,  0x00e1, 0x0, "spi_fifo");
-    v[22] = entry( 8, 1,  40, 1, 2, false, 0x003c, 0x1, "cal_table");
-    v[21] = entry(11, 2,  72, 2, 2, true,  0x00d6, 0x2, "track_buf");
-    v[20] = entry(10, 1,  72, 2, 2, false, 0x01b1, 0x1, "det_list");
-    v[19] = entry(10, 2,  24, 1, 2, true,  0x00e3, 0x3, "cfar_thresh");
-    v[18] = entry(12, 3,  48, 1, 2, false, 0x01c7, 0x4, "cfar_map");
-    v[17] = entry( 9, 1, 256, 2, 2, true,  0x005a, 0x1, "angle_buf_1");
-    v[16] = entry( 9, 0, 256, 2, 2, false, 0x01a5, 0x0, "angle_buf_0");
-    v[15] = entry(10, 1, 256, 3, 1, true,  0x010f, 0x0, "doppler_3");
-    v[14] = entry(10, 1, 256, 3, 1, false, 0x00f0, 0x1, "doppler_2");
-    v[13] = entry(11, 1, 128, 2, 1, true,  0x02aa, 0x0, "doppler_1");
-    v[12] = entry(11, 1, 128, 2, 1, false, 0x0155, 0x1, "doppler_0");
-    v[11] = entry(13, 2,  64, 3, 1, true,  0x03c3, 0x1, "cube_3");
-    v[10] = entry(14, 0,  16, 3, 1, false, 0x1f0f, 0x0, "cube_2");
-    v[9]  = entry(14, 3,  32, 3, 1, true,  0x02b2, 0x6, "cube_1");
-    v[8]  = entry(14, 3,  32, 3, 1, false, 0x04d1, 0x3, "cube_0");
-    v[7]  = entry(12, 3,  64, 3, 0, true,  0x00c3, 0x5, "fft_buf_2");
-    v[6]  = entry(12, 2,  64, 2, 0, false, 0x015a, 0x2, "fft_buf_1");
-    v[5]  = entry(12, 2,  64, 2, 0, true,  0x02a5, 0x1, "fft_buf_0");
-    v[4]  = entry(10, 2,  36, 2, 0, false, 0x0031, 0x3, "fft_twiddle");
-    v[3]  = entry(10, 2,  18, 2, 0, true,  0x0024, 0x2, "window_coef");
-    v[2]  = entry( 9, 1,  16, 1, 0, false, 0x0011, 0x1, "chirp_lut");
-    v[1]  = entry( 8, 0,   8, 1, 0, true,  0x000a, 0x0, "adc_fifo_1");
-    v[0]  = entry( 8, 0,   8, 1, 0, false, 0x0005, 0x0, "adc_fifo_0");
+    v[31] = mem_entry(12, 2,  64, 3, 3, true,  0x01e1, 0x3, "trace_buf");
+    v[30] = mem_entry(11, 3,  32, 3, 3, false, 0x006c, 0x2, "eth_tx");
+    v[29] = mem_entry(11, 3,  32, 3, 3, true,  0x00f3, 0x5, "eth_rx");
+    v[28] = mem_entry(10, 2, 128, 2, 3, false, 0x00a6, 0x2, "cpu_cache_dat");
+    v[27] = mem_entry( 8, 1,  22, 1, 3, true,  0x0059, 0x1, "cpu_cache_tag");
+    v[26] = mem_entry(13, 3,  32, 2, 3, false, 0x01d2, 0x4, "cpu_dtcm");
+    v[25] = mem_entry(13, 3,  32, 2, 3, true,  0x02e5, 0x7, "cpu_itcm");
+    v[24] = mem_entry( 9, 2,  96, 1, 3, false, 0x002d, 0x3, "dma_desc");
+    v[23] = mem_entry( 8, 0,   8, 1, 2, true,  0x00e1, 0x0, "spi_fifo");
+    v[22] = mem_entry( 8, 1,  40, 1, 2, false, 0x003c, 0x1, "cal_table");
+    v[21] = mem_entry(11, 2,  72, 2, 2, true,  0x00d6, 0x2, "track_buf");
+    v[20] = mem_entry(10, 1,  72, 2, 2, false, 0x01b1, 0x1, "det_list");
+    v[19] = mem_entry(10, 2,  24, 1, 2, true,  0x00e3, 0x3, "cfar_thresh");
+    v[18] = mem_entry(12, 3,  48, 1, 2, false, 0x01c7, 0x4, "cfar_map");
+    v[17] = mem_entry( 9, 1, 256, 2, 2, true,  0x005a, 0x1, "angle_buf_1");
+    v[16] = mem_entry( 9, 0, 256, 2, 2, false, 0x01a5, 0x0, "angle_buf_0");
+    v[15] = mem_entry(10, 1, 256, 3, 1, true,  0x010f, 0x0, "doppler_3");
+    v[14] = mem_entry(10, 1, 256, 3, 1, false, 0x00f0, 0x1, "doppler_2");
+    v[13] = mem_entry(11, 1, 128, 2, 1, true,  0x02aa, 0x0, "doppler_1");
+    v[12] = mem_entry(11, 1, 128, 2, 1, false, 0x0155, 0x1, "doppler_0");
+    v[11] = mem_entry(13, 2,  64, 3, 1, true,  0x03c3, 0x1, "cube_3");
+    v[10] = mem_entry(14, 0,  16, 3, 1, false, 0x1f0f, 0x0, "cube_2");
+    v[9]  = mem_entry(14, 3,  32, 3, 1, true,  0x02b2, 0x6, "cube_1");
+    v[8]  = mem_entry(14, 3,  32, 3, 1, false, 0x04d1, 0x3, "cube_0");
+    v[7]  = mem_entry(12, 3,  64, 3, 0, true,  0x00c3, 0x5, "fft_buf_2");
+    v[6]  = mem_entry(12, 2,  64, 2, 0, false, 0x015a, 0x2, "fft_buf_1");
+    v[5]  = mem_entry(12, 2,  64, 2, 0, true,  0x02a5, 0x1, "fft_buf_0");
+    v[4]  = mem_entry(10, 2,  36, 2, 0, false, 0x0031, 0x3, "fft_twiddle");
+    v[3]  = mem_entry(10, 2,  18, 2, 0, true,  0x0024, 0x2, "window_coef");
+    v[2]  = mem_entry( 9, 1,  16, 1, 0, false, 0x0011, 0x1, "chirp_lut");
+    v[1]  = mem_entry( 8, 0,   8, 1, 0, true,  0x000a, 0x0, "adc_fifo_1");
+    v[0]  = mem_entry( 8, 0,   8, 1, 0, false, 0x0005, 0x0, "adc_fifo_0");
     return v;
   }();
   return t;

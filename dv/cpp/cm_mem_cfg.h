@@ -112,6 +112,11 @@ struct MemCfg {
   std::string describe() const;
 };
 
+// A present entry
+MemCfg mem_entry(unsigned addr_bits, unsigned col_bits, unsigned width, unsigned latency = 1,
+                 unsigned stages = 0, bool row_swap = false, uint32_t row_xor = 0,
+                 uint32_t col_xor = 0, const char* name = "");
+
 using MemTable = std::vector<MemCfg>;
 
 // Test table (small, mixed shapes) and the chip table, 32 entries each

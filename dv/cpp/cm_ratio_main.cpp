@@ -48,25 +48,13 @@ constexpr uint32_t kPartCnt   = 0x03C;
 constexpr uint32_t kGrpCnt    = 0x040;
 constexpr uint32_t kUcode     = 0x100;
 
-MemCfg ratio_entry(unsigned addr_bits, unsigned width, const char* name) {
-  MemCfg c;
-  c.present   = true;
-  c.addr_bits = addr_bits;
-  c.col_bits  = 1;
-  c.width     = width;
-  c.latency   = 1;
-  c.stages    = 0;
-  c.name      = name;
-  return c;
-}
-
 // Must equal the table of cm_tb_ratio_top
 const MemTable& ratio_table() {
   static const MemTable t = [] {
     MemTable v(kNumMems);
-    v[0] = ratio_entry(11, 64, "2048x64");
-    v[1] = ratio_entry(10, 128, "1024x128");
-    v[2] = ratio_entry(9, 256, "512x256");
+    v[0] = mem_entry(11, 1, 64, 1, 0, false, 0, 0, "2048x64");
+    v[1] = mem_entry(10, 1, 128, 1, 0, false, 0, 0, "1024x128");
+    v[2] = mem_entry(9, 1, 256, 1, 0, false, 0, 0, "512x256");
     return v;
   }();
   return t;
@@ -413,16 +401,9 @@ void cm_dpi_macro_init(unsigned int mem_id, svBit present, unsigned int addr_bit
                        unsigned int col_xor) {
   ++g_inits;
   const MemTable& t = ratio_table();
-  MemCfg e;
-  e.present   = present != 0;
-  e.addr_bits = addr_bits;
-  e.col_bits  = col_bits;
-  e.width     = width;
-  e.latency   = latency;
-  e.stages    = stages;
-  e.row_swap  = row_swap != 0;
-  e.row_xor   = row_xor;
-  e.col_xor   = col_xor;
+  MemCfg e =
+      mem_entry(addr_bits, col_bits, width, latency, stages, row_swap != 0, row_xor, col_xor);
+  e.present = present != 0;
   if (mem_id >= kMems || !(e == t[mem_id])) ++g_init_errors;
 }
 

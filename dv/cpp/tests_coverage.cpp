@@ -3,16 +3,16 @@
 // =============================================================================
 
 #include <algorithm>
-#include <array>
 #include <cstdint>
-#include <memory>
 #include <vector>
 
 #include "Vcm_tb_top.h"
 #include "cm_harness.h"
 #include "cm_ref_model.h"
+#include "cm_test_run.h"
 
 using namespace cm;
+using namespace cm::test;
 namespace rm = cm::ref;
 
 namespace {
@@ -20,59 +20,23 @@ namespace {
 // =============================================================================
 // Run against the model
 // =============================================================================
-struct Inject {
-  unsigned mem;
-  Fault    fault;
-};
-
 struct RunSeen {
   rm::RunOutcome     exp;
   std::vector<BusOp> bus;
   bool               ran = false;
 };
 
-unsigned run_number = 0;
+RunSeed run_seed{6151, 98317, 393241};
 
-uint32_t ctrl_bits(const rm::RunCfg& c) {
-  return (c.analysis_mode ? reg::CTRL_MODE : 0u) | (c.use_store ? reg::CTRL_ALG : 0u) |
-         (c.repair_en ? reg::CTRL_REPAIR_EN : 0u) | (c.spare_en ? reg::CTRL_SPARE_EN : 0u);
-}
-
-// Fresh macro contents on both sides, the same faults on both, then the
-// design and the model on one configuration
+// The model, then the design on the same configuration
 RunSeen run_both(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& faults) {
   RunSeen out;
   const uint32_t mask = cfg.mem_en & present_mask(h.table());
-  std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
-  std::vector<MacroModel*> macros(kNumMems, nullptr);
-  ++run_number;
-  for (unsigned id : h.present()) {
-    if (!((mask >> id) & 1u)) continue;
-    const uint64_t seed = h.seed() * 6151ull + id * 98317ull + run_number * 393241ull;
-    h.reseed_macro(id, seed);
-    own[id]    = std::make_unique<MacroModel>(h.mem(id), seed);
-    macros[id] = own[id].get();
-  }
-  for (const Inject& f : faults) {
-    if (!h.check(macros[f.mem] != nullptr, "fault on memory %u outside the run", f.mem))
-      return out;
-    h.macro(f.mem).add_fault(f.fault);
-    own[f.mem]->add_fault(f.fault);
-  }
-
-  std::array<Repair, kNumMems> func{};
-  for (unsigned id : h.present()) func[id] = h.collar_func_repair(id);
-  out.exp = rm::RefModel(h.table()).run(cfg, macros, &func);
-
-  // The model lets every macro idle for the retention time before its test
-  h.cycle(unsigned(rm::RunHooks().pre_idle) + 8);
-  h.configure(ctrl_bits(cfg), cfg.mem_en, cfg.pause_len);
-  if (cfg.use_store) h.load_ucode(std::vector<uint32_t>(cfg.ucode.begin(), cfg.ucode.end()));
-  h.clear_logs();
+  if (!model_run(h, cfg, faults, run_seed, out.exp)) return out;
+  load_run(h, cfg);
   h.start_measured();
   out.ran = h.wait_run_end(6 * h.run_cycles_bound(mask) + 4096) != 0;
-  for (const BusOp& b : h.bus_log())
-    if (b.where < 0 && b.cmd != Cmd::IDLE) out.bus.push_back(b);
+  out.bus = controller_ops(h);
   return out;
 }
 
@@ -106,23 +70,7 @@ void compare_run(Harness& h, const RunSeen& seen, bool check_gaps) {
     const BusOp& b     = seen.bus[i];
     const unsigned mem = exp[i].first;
     const rm::BusOp& x = *exp[i].second;
-    const unsigned w   = h.mem(mem).width;
-    bool same = b.sel.mem_id == mem;
-    switch (x.kind) {
-      case rm::BusKind::READ:
-        same = same && b.cmd == Cmd::READ && b.sel.test_en && b.sel.ovr == unsigned(x.ovr) &&
-               b.addr == x.addr;
-        break;
-      case rm::BusKind::WRITE:
-        same = same && b.cmd == Cmd::WRITE && b.sel.test_en && b.sel.ovr == unsigned(x.ovr) &&
-               b.addr == x.addr && masked(b.data, w) == x.data;
-        break;
-      case rm::BusKind::REPAIR:
-        same = same && b.cmd == Cmd::REPAIR &&
-               (b.data[0] & ((uint64_t{1} << kRepairW) - 1)) == x.data[0];
-        break;
-    }
-    if (!same && wrong++ < 4)
+    if (!same_op(h, b, mem, x) && wrong++ < 4)
       h.error("bus operation %zu at cycle %llu: memory %u override %u command %u address 0x%x, "
               "model memory %u override %u kind %u address 0x%x (%s pass %u element %u)",
               i, (unsigned long long)b.cycle, b.sel.mem_id, b.sel.ovr, unsigned(b.cmd), b.addr,

@@ -4,7 +4,6 @@
 
 #include <algorithm>
 #include <cstdio>
-#include <memory>
 #include <string>
 #include <vector>
 
@@ -14,9 +13,11 @@
 #include "cm_harness.h"
 #include "cm_ref_model.h"
 #include "cm_stream.h"
+#include "cm_test_run.h"
 
 using namespace cm;
 using namespace cm::diag;
+using namespace cm::test;
 namespace rm = cm::ref;
 
 namespace {
@@ -53,14 +54,9 @@ void install_capture(Harness& h, Capture* cap) {
 // =============================================================================
 // Runs
 // =============================================================================
-struct DiagFault {
-  unsigned mem;
-  Fault    fault;
-};
-
 struct DiagRun {
   rm::RunCfg                    cfg;
-  std::vector<DiagFault>        faults;
+  std::vector<Inject>           faults;
   rm::RunOutcome                exp;
   std::vector<MemoryPrediction> pred;
   std::vector<Group>            groups;     // predicted, every memory in test order
@@ -77,7 +73,7 @@ struct DiagRun {
   uint32_t fail_cnt = 0, rec_cnt = 0, part_cnt = 0, grp_cnt = 0;
 };
 
-unsigned run_serial = 0;
+RunSeed run_seed{6151, 3571, 92821};
 
 rm::RunCfg analysis_cfg(uint32_t mask, const rm::Algorithm* alg = nullptr, uint32_t pause = 200) {
   rm::RunCfg c;
@@ -93,35 +89,12 @@ rm::RunCfg analysis_cfg(uint32_t mask, const rm::Algorithm* alg = nullptr, uint3
   return c;
 }
 
-uint32_t ctrl_bits(const rm::RunCfg& c) {
-  return (c.analysis_mode ? reg::CTRL_MODE : 0u) | (c.use_store ? reg::CTRL_ALG : 0u) |
-         (c.repair_en ? reg::CTRL_REPAIR_EN : 0u) | (c.spare_en ? reg::CTRL_SPARE_EN : 0u);
-}
-
 // Fresh macros on both sides, faults, the model and the predicted stream
-DiagRun prepare(Harness& h, const rm::RunCfg& cfg, const std::vector<DiagFault>& faults) {
+DiagRun prepare(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& faults) {
   DiagRun r;
   r.cfg    = cfg;
   r.faults = faults;
-  ++run_serial;
-  const uint32_t mask = cfg.mem_en & present_mask(h.table());
-  std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
-  std::vector<MacroModel*> macros(kNumMems, nullptr);
-  for (unsigned id : h.present()) {
-    if (!((mask >> id) & 1u)) continue;
-    const uint64_t seed = h.seed() * 6151ull + id * 3571ull + run_serial * 92821ull;
-    h.reseed_macro(id, seed);
-    own[id]    = std::make_unique<MacroModel>(h.mem(id), seed);
-    macros[id] = own[id].get();
-  }
-  for (const DiagFault& f : faults) {
-    if (!h.check(macros[f.mem] != nullptr, "fault on memory %u outside the run", f.mem)) continue;
-    h.macro(f.mem).add_fault(f.fault);
-    own[f.mem]->add_fault(f.fault);
-  }
-  std::array<Repair, kNumMems> func{};
-  for (unsigned id : h.present()) func[id] = h.collar_func_repair(id);
-  r.exp  = rm::RefModel(h.table()).run(cfg, macros, &func);
+  model_run(h, cfg, faults, run_seed, r.exp);
   r.pred = predict_run(h.table(), r.exp, cfg.analysis_mode);
   for (const MemoryPrediction& p : r.pred) {
     h.check(p.error.empty(), "model CAM events of memory %u: %s", p.mem, p.error.c_str());
@@ -150,10 +123,7 @@ uint64_t run_limit(const Harness& h, const DiagRun& r) {
 // Configure and start; the export sink gets ready_pct (0 picks one at random)
 void launch(Harness& h, DiagRun& r, Capture& cap, unsigned ready_pct = 0) {
   r.ready_pct = ready_pct ? ready_pct : 20 + h.rng().below(76);
-  h.cycle(unsigned(rm::RunHooks().pre_idle) + 8);
-  h.configure(ctrl_bits(r.cfg), r.cfg.mem_en, r.cfg.pause_len);
-  if (r.cfg.use_store) h.load_ucode(std::vector<uint32_t>(r.cfg.ucode.begin(), r.cfg.ucode.end()));
-  h.clear_logs();
+  load_run(h, r.cfg);
   h.sink_ready(100, r.ready_pct);
   install_capture(h, &cap);
   r.first_nibble = cap.nibbles.size();
@@ -318,7 +288,7 @@ void check_fault_map(Harness& h, const DiagRun& r, const std::vector<Group>& see
   const Dictionary dict(r.exp.algorithm, r.cfg.pause_len);
   if (!h.check(dict.ok(), "dictionary: %s", dict.error().c_str())) return;
   std::vector<Injected> inj;
-  for (const DiagFault& f : r.faults) inj.push_back(Injected{f.mem, f.fault});
+  for (const Inject& f : r.faults) inj.push_back(Injected{f.mem, f.fault});
   std::vector<rm::FailRead> fails;
   for (unsigned m = 0; m < kNumMems; ++m)
     fails.insert(fails.end(), r.exp.mems[m].fails.begin(), r.exp.mems[m].fails.end());
@@ -336,7 +306,7 @@ void check_fault_map(Harness& h, const DiagRun& r, const std::vector<Group>& see
 }
 
 // Prepare, run and compare one run on a fresh decoder
-DiagRun full_run(Harness& h, const rm::RunCfg& cfg, const std::vector<DiagFault>& faults,
+DiagRun full_run(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& faults,
                  bool fault_map_check = false, unsigned ready_pct = 0) {
   Capture cap;
   StreamDecoder dec(h.table());
@@ -360,12 +330,13 @@ CellRef at(const MemCfg& c, uint32_t laddr, unsigned io) { return cell_of(c, lad
 
 // One fault of each dictionary type, on separate words well apart; couplings
 // alternate the aggressor between a lower word, a higher word and the same word.
-// Retention victims stay out of maps that fill the CAM: a stall under
-// backpressure holds the macro idle past its retention time, which the
-// transaction-level model does not predict.
-std::vector<DiagFault> dictionary_faults(Harness& h, unsigned mem) {
+// Retention victims stay out of these maps, which are predicted before the
+// run: a stall under backpressure holds the macro idle past its retention
+// time, and only a prediction from the observed bus timing follows it (see
+// the retention tests).
+std::vector<Inject> dictionary_faults(Harness& h, unsigned mem) {
   const MemCfg& c = h.mem(mem);
-  std::vector<DiagFault> v;
+  std::vector<Inject> v;
   Rng& rng = h.rng();
   const uint32_t step = c.words() / 20;
   uint32_t addr = step / 2;
@@ -406,7 +377,7 @@ std::vector<DiagFault> dictionary_faults(Harness& h, unsigned mem) {
       case DictType::CFST_11:     f = Fault::state(agg, 1, victim, 1); break;
       case DictType::COUNT:       break;
     }
-    v.push_back(DiagFault{mem, f});
+    v.push_back(Inject{mem, f});
     addr += step;
   }
   return v;
@@ -439,9 +410,9 @@ const MemoryPrediction* prediction_of(const DiagRun& r, unsigned mem) {
 // March C- from the ROM in fault-analysis mode, three memories, random
 // backpressure; records against the model and the fault map against the faults
 CM_TEST(diag_march_c_fault_map, kTestTable, 4'000'000) {
-  std::vector<DiagFault> f;
+  std::vector<Inject> f;
   for (unsigned mem : {0u, 2u, 11u}) {
-    const std::vector<DiagFault> v = dictionary_faults(h, mem);
+    const std::vector<Inject> v = dictionary_faults(h, mem);
     f.insert(f.end(), v.begin(), v.end());
   }
   full_run(h, analysis_cfg((1u << 0) | (1u << 2) | (1u << 11)), f, true);
@@ -451,9 +422,9 @@ CM_TEST(diag_march_c_fault_map, kTestTable, 4'000'000) {
 // only it separates
 CM_TEST(diag_fault_analysis_fault_map, kTestTable, 6'000'000) {
   const rm::Algorithm alg = rm::fault_analysis_algorithm();
-  std::vector<DiagFault> f;
+  std::vector<Inject> f;
   for (unsigned mem : {0u, 2u, 6u}) {
-    const std::vector<DiagFault> v = dictionary_faults(h, mem);
+    const std::vector<Inject> v = dictionary_faults(h, mem);
     f.insert(f.end(), v.begin(), v.end());
   }
   full_run(h, analysis_cfg((1u << 0) | (1u << 2) | (1u << 6), &alg, 200), f, true);
@@ -463,13 +434,13 @@ CM_TEST(diag_fault_analysis_fault_map, kTestTable, 6'000'000) {
 // few enough that the CAM never holds the test
 CM_TEST(diag_retention_fault_map, kTestTable, 6'000'000) {
   const rm::Algorithm alg = rm::fault_analysis_algorithm();
-  std::vector<DiagFault> f;
+  std::vector<Inject> f;
   for (unsigned mem : {0u, 2u, 6u}) {
     const MemCfg& c = h.mem(mem);
     const uint32_t q = c.words() / 4;
-    f.push_back(DiagFault{mem, Fault::retention(at(c, q, h.rng().below(c.width)), 0)});
-    f.push_back(DiagFault{mem, Fault::retention(at(c, 2 * q, h.rng().below(c.width)), 1)});
-    f.push_back(DiagFault{mem, Fault::stuck_open(at(c, 3 * q, h.rng().below(c.width)))});
+    f.push_back(Inject{mem, Fault::retention(at(c, q, h.rng().below(c.width)), 0)});
+    f.push_back(Inject{mem, Fault::retention(at(c, 2 * q, h.rng().below(c.width)), 1)});
+    f.push_back(Inject{mem, Fault::stuck_open(at(c, 3 * q, h.rng().below(c.width)))});
   }
   const DiagRun r = full_run(h, analysis_cfg((1u << 0) | (1u << 2) | (1u << 6), &alg, 200), f, true);
   for (const MemoryPrediction& p : r.pred)
@@ -490,7 +461,7 @@ CM_TEST(diag_double_read_one_record, kTestTable, 2'000'000) {
     const MemCfg& c = h.mem(mem);
     const uint32_t laddr = c.words() / 3;
     const Fault f = Fault::stuck(at(c, laddr, 1), 1);
-    const DiagRun r = full_run(h, analysis_cfg(1u << mem, &alg), {DiagFault{mem, f}});
+    const DiagRun r = full_run(h, analysis_cfg(1u << mem, &alg), {Inject{mem, f}});
     const MemoryPrediction* p = prediction_of(r, mem);
     if (!h.check(p != nullptr, "memory %u predicted", mem)) continue;
     std::vector<unsigned> e1(c.backgrounds(), 0), e2(c.backgrounds(), 0);
@@ -524,12 +495,12 @@ CM_TEST(diag_first_last_address, kTestTable, 6'000'000) {
     for (unsigned mem : {2u, 19u}) {
       const MemCfg& c = h.mem(mem);
       const uint32_t last = c.words() - 1;
-      const std::vector<DiagFault> f = {
-          DiagFault{mem, Fault::stuck(at(c, 0, 0), 1)},
-          DiagFault{mem, Fault::stuck(at(c, last, c.width - 1), 0)},
-          DiagFault{mem, Fault::inversion(at(c, 1, 2), true, at(c, 0, 3))},
-          DiagFault{mem, Fault::idempotent(at(c, last - 1, 4), false, at(c, last, 5), 1)},
-          DiagFault{mem, Fault::transition(at(c, last, 6), true)}};
+      const std::vector<Inject> f = {
+          Inject{mem, Fault::stuck(at(c, 0, 0), 1)},
+          Inject{mem, Fault::stuck(at(c, last, c.width - 1), 0)},
+          Inject{mem, Fault::inversion(at(c, 1, 2), true, at(c, 0, 3))},
+          Inject{mem, Fault::idempotent(at(c, last - 1, 4), false, at(c, last, 5), 1)},
+          Inject{mem, Fault::transition(at(c, last, 6), true)}};
       const DiagRun r = full_run(h, analysis_cfg(1u << mem, round ? &fa : nullptr), f);
       const MemoryPrediction* p = prediction_of(r, mem);
       if (!h.check(p != nullptr, "memory %u predicted", mem)) continue;
@@ -557,14 +528,14 @@ CM_TEST(diag_cam_fill_stalled_export, kTestTable, 8'000'000) {
   const rm::Algorithm fa = rm::fault_analysis_algorithm();
   for (unsigned mem : {31u, 0u, 19u}) {
     const MemCfg& c = h.mem(mem);
-    std::vector<DiagFault> f;
+    std::vector<Inject> f;
     const uint32_t base = c.words() / 4;
     const unsigned run_len = 24;
     for (uint32_t a = 0; a < run_len; ++a) {
-      f.push_back(DiagFault{mem, Fault::stuck(at(c, base + a, 3), 1)});
+      f.push_back(Inject{mem, Fault::stuck(at(c, base + a, 3), 1)});
       // A second bit of the same word fails the other read of the
       // fault-analysis elements, so reads hit entries of a full CAM
-      if (a % 3 == 0) f.push_back(DiagFault{mem, Fault::stuck(at(c, base + a, 5), 0)});
+      if (a % 3 == 0) f.push_back(Inject{mem, Fault::stuck(at(c, base + a, 5), 0)});
     }
     for (unsigned round = 0; round < 2; ++round) {
       Capture cap;
@@ -606,8 +577,8 @@ CM_TEST(diag_cam_fill_stalled_export, kTestTable, 8'000'000) {
 CM_TEST(diag_algorithm_switch, kTestTable, 4'000'000) {
   const rm::Algorithm fa = rm::fault_analysis_algorithm();
   const MemCfg& c = h.mem(2);
-  const std::vector<DiagFault> f = {DiagFault{2, Fault::stuck(at(c, 77, 4), 1)},
-                                    DiagFault{2, Fault::stuck(at(c, 300, 9), 0)}};
+  const std::vector<Inject> f = {Inject{2, Fault::stuck(at(c, 77, 4), 1)},
+                                 Inject{2, Fault::stuck(at(c, 300, 9), 0)}};
   const rm::Algorithm* order[] = {&fa, nullptr, &fa, nullptr};
   for (const rm::Algorithm* alg : order) {
     h.note("run with %s", alg ? "the fault-analysis program" : "the ROM");
@@ -620,11 +591,11 @@ CM_TEST(diag_algorithm_switch, kTestTable, 4'000'000) {
 // =============================================================================
 // Production mode exports nothing and counts no record, with failing memories
 CM_TEST(diag_production_no_export, kTestTable, 3'000'000) {
-  std::vector<DiagFault> f;
+  std::vector<Inject> f;
   for (unsigned mem : {0u, 2u, 11u}) {
     const MemCfg& c = h.mem(mem);
-    f.push_back(DiagFault{mem, Fault::stuck(at(c, 5, 1), 1)});
-    f.push_back(DiagFault{mem, Fault::transition(at(c, c.words() - 3, 0), false)});
+    f.push_back(Inject{mem, Fault::stuck(at(c, 5, 1), 1)});
+    f.push_back(Inject{mem, Fault::transition(at(c, c.words() - 3, 0), false)});
   }
   rm::RunCfg cfg = analysis_cfg((1u << 0) | (1u << 2) | (1u << 11));
   cfg.analysis_mode = false;
@@ -643,7 +614,7 @@ CM_TEST(diag_production_no_export, kTestTable, 3'000'000) {
 // Repair and spare testing in fault-analysis mode: spare and verify passes
 // fail too, count in FAIL_CNT, and never reach the stream
 CM_TEST(diag_spare_and_verify_not_exported, kTestTable, 6'000'000) {
-  std::vector<DiagFault> f;
+  std::vector<Inject> f;
   for (unsigned mem : {0u, 2u}) {
     const MemCfg& c = h.mem(mem);
     CellRef spare_cell;
@@ -652,9 +623,9 @@ CM_TEST(diag_spare_and_verify_not_exported, kTestTable, 6'000'000) {
     spare_cell.bit       = c.width / 2;
     CellRef spare_column = at(c, c.words() / 2, 0);
     spare_column.bit     = c.width + 1;
-    f.push_back(DiagFault{mem, Fault::stuck(at(c, c.words() / 3, 1), 1)});
-    f.push_back(DiagFault{mem, Fault::stuck(spare_cell, 0)});
-    f.push_back(DiagFault{mem, Fault::stuck(spare_column, 1)});
+    f.push_back(Inject{mem, Fault::stuck(at(c, c.words() / 3, 1), 1)});
+    f.push_back(Inject{mem, Fault::stuck(spare_cell, 0)});
+    f.push_back(Inject{mem, Fault::stuck(spare_column, 1)});
   }
   rm::RunCfg cfg = analysis_cfg((1u << 0) | (1u << 2));
   cfg.repair_en = true;
@@ -672,13 +643,13 @@ CM_TEST(diag_spare_and_verify_not_exported, kTestTable, 6'000'000) {
 
 // Every memory of the table in one run: groups follow the memory order
 CM_TEST(diag_every_memory, kTestTable, 8'000'000) {
-  std::vector<DiagFault> f;
+  std::vector<Inject> f;
   uint32_t mask = 0;
   for (unsigned mem : h.present()) {
     const MemCfg& c = h.mem(mem);
     mask |= 1u << mem;
-    f.push_back(DiagFault{mem, Fault::stuck(at(c, c.words() / 2, c.width / 2), 1)});
-    f.push_back(DiagFault{mem, Fault::state(at(c, 7, 0), 1, at(c, 8, c.width - 1), 0)});
+    f.push_back(Inject{mem, Fault::stuck(at(c, c.words() / 2, c.width / 2), 1)});
+    f.push_back(Inject{mem, Fault::state(at(c, 7, 0), 1, at(c, 8, c.width - 1), 0)});
   }
   const DiagRun r = full_run(h, analysis_cfg(mask), f);
   unsigned last_mem = 0;
@@ -694,13 +665,13 @@ CM_TEST(diag_every_memory, kTestTable, 8'000'000) {
 // Reset and abort
 // =============================================================================
 // A fault-rich run to cut in mid-group
-std::vector<DiagFault> busy_faults(Harness& h, unsigned mem, unsigned n) {
+std::vector<Inject> busy_faults(Harness& h, unsigned mem, unsigned n) {
   const MemCfg& c = h.mem(mem);
-  std::vector<DiagFault> f;
+  std::vector<Inject> f;
   for (unsigned k = 0; k < n; ++k) {
     const uint32_t a = h.rng().below(c.words());
-    f.push_back(DiagFault{mem, k % 2 ? Fault::stuck(at(c, a, h.rng().below(c.width)), int(k % 4 == 1))
-                                     : Fault::transition(at(c, a, h.rng().below(c.width)), k % 4 == 0)});
+    f.push_back(Inject{mem, k % 2 ? Fault::stuck(at(c, a, h.rng().below(c.width)), int(k % 4 == 1))
+                                  : Fault::transition(at(c, a, h.rng().below(c.width)), k % 4 == 0)});
   }
   return f;
 }
@@ -807,8 +778,8 @@ CM_TEST(diag_abort_ready_low_mid_group, kTestTable, 8'000'000) {
 // =============================================================================
 // Random fault maps
 // =============================================================================
-// Every type but retention, which random maps under backpressure cannot keep
-// in step with the model (see dictionary_faults)
+// Every type but retention, which random maps under backpressure cannot
+// predict before the run (see dictionary_faults)
 Fault random_diag_fault(Rng& r, const MemCfg& c) {
   auto any_cell = [&](bool spare_ok) {
     CellRef x = cell_of(c, r.below(c.words()), r.below(c.width));
@@ -849,12 +820,12 @@ CM_TEST(diag_random_maps, kTestTable, 30'000'000) {
   const unsigned mems[] = {0u, 2u, 6u, 11u, 19u};
   for (unsigned round = 0; round < 6; ++round) {
     uint32_t mask = 0;
-    std::vector<DiagFault> f;
+    std::vector<Inject> f;
     for (unsigned m : mems) {
       if (r.chance(50)) continue;
       mask |= 1u << m;
       const unsigned n = r.below(round < 3 ? 8 : 60);
-      for (unsigned k = 0; k < n; ++k) f.push_back(DiagFault{m, random_diag_fault(r, h.mem(m))});
+      for (unsigned k = 0; k < n; ++k) f.push_back(Inject{m, random_diag_fault(r, h.mem(m))});
     }
     if (!mask) mask = 1u << 2;
     const rm::Algorithm* alg = algs[r.below(3)];
@@ -863,7 +834,7 @@ CM_TEST(diag_random_maps, kTestTable, 30'000'000) {
     const unsigned before = h.errors();
     full_run(h, analysis_cfg(mask, alg, 64 + r.below(100)), f);
     if (h.errors() != before) {
-      for (const DiagFault& x : f) h.note("  memory %u: %s", x.mem, x.fault.describe().c_str());
+      for (const Inject& x : f) h.note("  memory %u: %s", x.mem, x.fault.describe().c_str());
       break;
     }
   }
@@ -872,11 +843,11 @@ CM_TEST(diag_random_maps, kTestTable, 30'000'000) {
 // A sample of chip memories, wide and deep, behind bus stages
 CM_TEST(diag_chip_sample, kChipTable, 12'000'000) {
   Rng r(h.seed() ^ 0xc41bull);
-  std::vector<DiagFault> f;
+  std::vector<Inject> f;
   uint32_t mask = 0;
   for (unsigned m : {1u, 16u, 27u}) {
     mask |= 1u << m;
-    for (unsigned k = 0; k < 20; ++k) f.push_back(DiagFault{m, random_diag_fault(r, h.mem(m))});
+    for (unsigned k = 0; k < 20; ++k) f.push_back(Inject{m, random_diag_fault(r, h.mem(m))});
   }
   full_run(h, analysis_cfg(mask), f);
 }

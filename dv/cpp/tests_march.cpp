@@ -6,15 +6,16 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <memory>
 #include <string>
 #include <sys/stat.h>
 #include <vector>
 
 #include "cm_harness.h"
 #include "cm_ref_model.h"
+#include "cm_test_run.h"
 
 using namespace cm;
+using namespace cm::test;
 namespace rm = cm::ref;
 
 namespace {
@@ -22,11 +23,6 @@ namespace {
 // =============================================================================
 // Run helpers
 // =============================================================================
-struct Inject {
-  unsigned mem;
-  Fault    fault;
-};
-
 struct SelMark {
   uint64_t cycle;
   Sel      sel;
@@ -56,16 +52,6 @@ struct Options {
   uint64_t limit         = 0;
 };
 
-std::string cases_dir() {
-  if (const char* e = std::getenv("CM_CASES")) return e;
-  for (const char* p : {"dv/tests/cases", "../dv/tests/cases", "../../dv/tests/cases",
-                        "../../../dv/tests/cases"}) {
-    struct stat st;
-    if (stat(p, &st) == 0 && S_ISDIR(st.st_mode)) return p;
-  }
-  return "dv/tests/cases";
-}
-
 bool load_case(Harness& h, const std::string& name, rm::Program& words,
                std::string* expect = nullptr) {
   rm::ProgramFile f;
@@ -76,11 +62,6 @@ bool load_case(Harness& h, const std::string& name, rm::Program& words,
   words = f.words;
   if (expect) *expect = f.expect;
   return true;
-}
-
-uint32_t ctrl_of(const rm::RunCfg& c) {
-  return (c.analysis_mode ? reg::CTRL_MODE : 0u) | (c.use_store ? reg::CTRL_ALG : 0u) |
-         (c.repair_en ? reg::CTRL_REPAIR_EN : 0u) | (c.spare_en ? reg::CTRL_SPARE_EN : 0u);
 }
 
 rm::RunCfg rom_cfg(uint32_t mask) {
@@ -114,44 +95,14 @@ uint64_t model_cycles(const Harness& h, const rm::RunCfg& cfg) {
   return n;
 }
 
-unsigned run_counter = 0;
+RunSeed run_seed{7919, 104729, 15485863};
 
-// Reseed the macros of the run, inject faults on both sides, run the design
-// and the model, and read the results
+// The model, then the design on the same configuration, and the results
 Outcome march_run(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& faults,
                   const Options& opt = Options()) {
   Outcome out;
-  const uint32_t mask = cfg.mem_en & present_mask(h.table());
-  std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
-  std::vector<MacroModel*> macros(kNumMems, nullptr);
-  ++run_counter;
-  for (unsigned id : h.present()) {
-    if (!((mask >> id) & 1u)) continue;
-    const uint64_t seed = h.seed() * 7919ull + id * 104729ull + run_counter * 15485863ull;
-    h.reseed_macro(id, seed);
-    own[id]    = std::make_unique<MacroModel>(h.mem(id), seed);
-    macros[id] = own[id].get();
-  }
-  for (const Inject& f : faults) {
-    if (!h.check(macros[f.mem] != nullptr, "fault on memory %u outside the run", f.mem))
-      return out;
-    h.macro(f.mem).add_fault(f.fault);
-    own[f.mem]->add_fault(f.fault);
-  }
-
-  std::array<Repair, kNumMems> func{};
-  for (unsigned id : h.present()) func[id] = h.collar_func_repair(id);
-  rm::RefModel model(h.table());
-  out.exp = model.run(cfg, macros, &func);
-
-  // Let every macro see the idle time the model gives it before its test
-  h.cycle(unsigned(rm::RunHooks().pre_idle) + 8);
-  h.configure(ctrl_of(cfg), cfg.mem_en, cfg.pause_len);
-  if (cfg.use_store) {
-    std::vector<uint32_t> words(cfg.ucode.begin(), cfg.ucode.end());
-    h.load_ucode(words);
-  }
-  h.clear_logs();
+  if (!model_run(h, cfg, faults, run_seed, out.exp)) return out;
+  load_run(h, cfg);
   std::vector<SelMark>* sels = &out.sels;
   h.on_sample = [sels](Harness& x) {
     const Sel s = x.bus_sel();
@@ -172,8 +123,7 @@ Outcome march_run(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& 
   out.sig1     = h.rd(reg::SIG1);
   h.on_sample = nullptr;
   out.selects = h.test_selects() - selects_before;
-  for (const BusOp& b : h.bus_log())
-    if (b.where < 0 && b.cmd != Cmd::IDLE) out.bus.push_back(b);
+  out.bus = controller_ops(h);
 
   // The selection is back in functional mode when done rises
   for (const SelMark& s : out.sels)
@@ -287,23 +237,7 @@ bool compare_bus(Harness& h, const Outcome& out) {
     const BusOp& b     = out.bus[i];
     const rm::BusOp& e = *exp[i].op;
     const unsigned mem = exp[i].mem;
-    const unsigned w   = h.mem(mem).width;
-    bool same = b.sel.mem_id == mem;
-    switch (e.kind) {
-      case rm::BusKind::READ:
-        same = same && b.cmd == Cmd::READ && b.sel.test_en && b.sel.ovr == unsigned(e.ovr) &&
-               b.addr == e.addr;
-        break;
-      case rm::BusKind::WRITE:
-        same = same && b.cmd == Cmd::WRITE && b.sel.test_en && b.sel.ovr == unsigned(e.ovr) &&
-               b.addr == e.addr && masked(b.data, w) == e.data;
-        break;
-      case rm::BusKind::REPAIR:
-        same = same && b.cmd == Cmd::REPAIR &&
-               (b.data[0] & ((uint64_t{1} << kRepairW) - 1)) == e.data[0];
-        break;
-    }
-    if (!same) {
+    if (!same_op(h, b, mem, e)) {
       ok = false;
       if (reported++ < 4)
         h.check(false, "bus operation %zu: seen %s, model %s", i, bus_op_text(h, b).c_str(),

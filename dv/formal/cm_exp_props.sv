@@ -2,13 +2,17 @@
 // cm_exp_props.sv : exporter checker for proofs and simulation
 // =============================================================================
 
+`include "cm_assert.svh"
+
 // Every property is one expression over registered state, so that Yosys takes
 // it. The assumptions are what the CAM guarantees on the record port; in
 // simulation they are checked like assertions.
 module cm_exp_props
   import cm_mbist_pkg::*;
 #(
-    localparam int unsigned WAIT_W = 8
+    // Widest memory held to the tight bound of the progress proof
+    parameter  int unsigned PROVED_WIDTH = 64,
+    localparam int unsigned WAIT_W       = 8
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -49,20 +53,46 @@ module cm_exp_props
   // Bounds
   // ===========================================================================
   // Cycles a record may wait, and a closed group may wait for its last nibble,
-  // while the stream is ready in every cycle. A raw symbol code is 10 bits and
-  // the stream takes 4 bits a cycle, so every symbol past the first adds two
-  // and a half cycles.
+  // while the stream is ready in every cycle. The tight bound is the one the
+  // progress proof establishes for memories up to PROVED_WIDTH bits. A raw
+  // symbol code is 10 bits and the stream takes 4 bits a cycle, so every
+  // symbol past the first adds two and a half cycles. Wider memories are held
+  // to the specified bound T(W), the time to send a group marker and a longest
+  // record of the width at one nibble per cycle.
   localparam int unsigned REC_WAIT_BASE = 11;
   localparam int unsigned SYMBOL_HALF_CYCLES = 5;
   localparam int unsigned END_WAIT_MAX = 5;
 
+  localparam int unsigned NIBBLE_W = 4;
+  localparam int unsigned MARKER_BITS = 1 + MEM_ID_W + BKG_W + ELEM_W + RPOS_W;
+  localparam int unsigned HEAD_BITS = 2 + ADDR_W + MAX_OPS;
+  localparam int unsigned CODE_BITS = SYM_W + 2;
+  localparam int unsigned SYMBOLS_MAX = (DATA_W + SYM_W - 1) / SYM_W;
+  localparam int unsigned REC_WAIT_MAX = (MARKER_BITS + HEAD_BITS + CODE_BITS * SYMBOLS_MAX
+                                          + NIBBLE_W - 1) / NIBBLE_W;
+  localparam int unsigned SPEC_W = $clog2(
+      MARKER_BITS + HEAD_BITS + CODE_BITS * SYMBOLS_MAX + NIBBLE_W
+  );
+
+  // The saturating wait counter must be able to pass the widest bound
+  `CM_STATIC_ASSERT(s_wait_width, REC_WAIT_MAX + 1 < 2 ** WAIT_W)
+
   logic [WAIT_W-1:0] symbols;
+  logic              proved;
+  logic [WAIT_W-1:0] tight_limit;
+  logic [SPEC_W-1:0] spec_bits;
+  logic [WAIT_W-1:0] spec_limit;
   logic [WAIT_W-1:0] rec_wait_limit;
 
   assign symbols = WAIT_W'((mem_cfg_i.width + WIDTH_W'(SYM_W - 1)) >> $clog2(SYM_W));
-  assign rec_wait_limit = WAIT_W'(REC_WAIT_BASE)
-                        + ((WAIT_W'(SYMBOL_HALF_CYCLES) * (symbols - WAIT_W'(1'b1))
-                            + WAIT_W'(1'b1)) >> 1);
+  assign proved = mem_cfg_i.width <= WIDTH_W'(PROVED_WIDTH);
+  assign tight_limit = WAIT_W'(REC_WAIT_BASE)
+                     + ((WAIT_W'(SYMBOL_HALF_CYCLES) * (symbols - WAIT_W'(1'b1))
+                         + WAIT_W'(1'b1)) >> 1);
+  assign spec_bits = SPEC_W'(MARKER_BITS + HEAD_BITS + NIBBLE_W - 1)
+                   + SPEC_W'(CODE_BITS) * SPEC_W'(symbols);
+  assign spec_limit = WAIT_W'(spec_bits >> $clog2(NIBBLE_W));
+  assign rec_wait_limit = proved ? tight_limit : spec_limit;
 
   // ===========================================================================
   // History

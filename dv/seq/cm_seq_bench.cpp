@@ -31,29 +31,14 @@ constexpr unsigned kAbortBound  = 24;
 // =============================================================================
 // Memory table (cm_seq_tb.sv)
 // =============================================================================
-MemCfg entry(unsigned a, unsigned c, unsigned w, unsigned l, unsigned s, bool swap, uint32_t rx,
-             uint32_t cx) {
-  MemCfg m;
-  m.present   = true;
-  m.addr_bits = a;
-  m.col_bits  = c;
-  m.width     = w;
-  m.latency   = l;
-  m.stages    = s;
-  m.row_swap  = swap;
-  m.row_xor   = rx;
-  m.col_xor   = cx;
-  return m;
-}
-
 const MemTable& seq_table() {
   static const MemTable t = [] {
     MemTable x(kNumMems);
-    x[0]  = entry(8, 0, 8, 1, 0, true, 0x05a, 0x0);
-    x[2]  = entry(8, 2, 16, 2, 1, false, 0x013, 0x2);
-    x[5]  = entry(9, 1, 256, 3, 0, true, 0x0c3, 0x1);
-    x[9]  = entry(8, 3, 36, 2, 3, false, 0x006, 0x5);
-    x[31] = entry(8, 1, 8, 3, 3, true, 0x0a5, 0x1);
+    x[0]  = mem_entry(8, 0, 8, 1, 0, true, 0x05a, 0x0);
+    x[2]  = mem_entry(8, 2, 16, 2, 1, false, 0x013, 0x2);
+    x[5]  = mem_entry(9, 1, 256, 3, 0, true, 0x0c3, 0x1);
+    x[9]  = mem_entry(8, 3, 36, 2, 3, false, 0x006, 0x5);
+    x[31] = mem_entry(8, 1, 8, 3, 3, true, 0x0a5, 0x1);
     return x;
   }();
   return t;

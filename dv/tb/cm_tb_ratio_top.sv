@@ -32,8 +32,6 @@ module cm_tb_ratio_top
   // Memory table
   // ===========================================================================
   // 2K x 64, 1K x 128 and 512 x 256, column mux 2, no permutation
-  localparam int unsigned NUM_RATIO_MEMS = 3;
-
   function automatic cm_mem_table_t ratio_table();
     cm_mem_table_t t;
     t    = '0;
@@ -50,7 +48,7 @@ module cm_tb_ratio_top
   // ===========================================================================
   cm_tbus_sel_t               sel;
   cm_tbus_req_t               req;
-  logic          [DATA_W-1:0] ret               [NUM_RATIO_MEMS+1];
+  logic          [DATA_W-1:0] rdata;
   logic                       go_unused;
   logic                       irq_unused;
   logic                       sig_valid_unused;
@@ -78,7 +76,7 @@ module cm_tb_ratio_top
       .go_o         (go_unused),
       .tbus_sel_o   (sel),
       .tbus_req_o   (req),
-      .tbus_rdata_i (ret[0]),
+      .tbus_rdata_i (rdata),
       .exp_valid_o  (exp_valid_o),
       .exp_ready_i  (exp_ready_i),
       .exp_data_o   (exp_data_o),
@@ -93,75 +91,29 @@ module cm_tb_ratio_top
       .fuse_repair_i('0)
   );
 
-  assign ret[NUM_RATIO_MEMS] = '0;
-
   // ===========================================================================
   // Collars and macros
   // ===========================================================================
-  for (genvar i = 0; i < NUM_RATIO_MEMS; i++) begin : g_mem
-    localparam cm_mem_cfg_t CFG = TABLE[i];
-    localparam int unsigned W = 32'(CFG.width);
-    localparam int unsigned A = 32'(CFG.addr_bits);
+  logic [NUM_MEMS-1:0][DATA_W-1:0] func_rdata_unused;
+  logic [NUM_MEMS-1:0][       7:0] seg_sel_unused;
+  logic [NUM_MEMS-1:0][       1:0] seg_cmd_unused;
 
-    logic                    mem_ce;
-    logic                    mem_we;
-    logic [A-1:0]            mem_addr;
-    logic [W-1:0]            mem_wdata;
-    logic [W-1:0]            mem_rdata;
-    logic [  1:0]            mem_row_en;
-    logic [  1:0][ROW_W-1:0] mem_row;
-    logic [  1:0]            mem_io_en;
-    logic [  1:0][ IO_W-1:0] mem_io_pos;
-    logic [W-1:0]            func_rdata_unused;
-
-    cm_mbist_collar #(
-        .MEM_ID(i),
-        .CFG   (CFG)
-    ) u_collar (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .func_ce_i   (1'b0),
-        .func_we_i   (1'b0),
-        .func_addr_i ('0),
-        .func_wdata_i('0),
-        .func_rdata_o(func_rdata_unused),
-        .tbus_sel_i  (sel),
-        .tbus_req_i  (req),
-        .ret_i       (ret[i+1]),
-        .ret_o       (ret[i]),
-        .mem_ce_o    (mem_ce),
-        .mem_we_o    (mem_we),
-        .mem_addr_o  (mem_addr),
-        .mem_wdata_o (mem_wdata),
-        .mem_rdata_i (mem_rdata),
-        .mem_row_en_o(mem_row_en),
-        .mem_row_o   (mem_row),
-        .mem_io_en_o (mem_io_en),
-        .mem_io_pos_o(mem_io_pos)
-    );
-
-    cm_tb_macro #(
-        .MEM_ID(i),
-        .CFG   (CFG)
-    ) u_macro (
-        .clk_i           (clk_i),
-        .ce_i            (mem_ce),
-        .we_i            (mem_we),
-        .addr_i          (mem_addr),
-        .wdata_i         (mem_wdata),
-        .rdata_o         (mem_rdata),
-        .row_en_i        (mem_row_en),
-        .row_i           (mem_row),
-        .io_en_i         (mem_io_en),
-        .io_pos_i        (mem_io_pos),
-        .mon_sel_i       (sel),
-        .mon_req_i       (req),
-        .mon_rst_ni      (rst_ni),
-        .mon_func_ce_i   (1'b0),
-        .mon_func_we_i   (1'b0),
-        .mon_func_addr_i ('0),
-        .mon_func_wdata_i('0)
-    );
-  end
+  cm_tb_chain #(
+      .TABLE(TABLE)
+  ) u_chain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sel_i        (sel),
+      .req_i        (req),
+      .rdata_o      (rdata),
+      .collar_rst_ni({NUM_MEMS{rst_ni}}),
+      .func_ce_i    ('0),
+      .func_we_i    ('0),
+      .func_addr_i  ('0),
+      .func_wdata_i ('0),
+      .func_rdata_o (func_rdata_unused),
+      .seg_sel_o    (seg_sel_unused),
+      .seg_cmd_o    (seg_cmd_unused)
+  );
 
 endmodule

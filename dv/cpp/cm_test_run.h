@@ -1,0 +1,127 @@
+// =============================================================================
+// cm_test_run.h : model and design runs of the top-level tests
+// =============================================================================
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <cstdlib>
+#include <memory>
+#include <string>
+#include <sys/stat.h>
+#include <vector>
+
+#include "cm_harness.h"
+#include "cm_ref_model.h"
+
+namespace cm::test {
+
+// Microcode cases, found from the usual build folders or CM_CASES
+inline std::string cases_dir() {
+  if (const char* e = std::getenv("CM_CASES")) return e;
+  for (const char* p : {"dv/tests/cases", "../dv/tests/cases", "../../dv/tests/cases",
+                        "../../../dv/tests/cases"}) {
+    struct stat st;
+    if (stat(p, &st) == 0 && S_ISDIR(st.st_mode)) return p;
+  }
+  return "dv/tests/cases";
+}
+
+struct Inject {
+  unsigned mem;
+  Fault    fault;
+};
+
+// Macro contents of a run are seeded from the harness seed, the memory and the
+// run number, with multipliers and a run count of each test file's own, so
+// that adding a run to one file leaves the contents of the others unchanged.
+struct RunSeed {
+  uint64_t per_seed;
+  uint64_t per_mem;
+  uint64_t per_run;
+  unsigned runs = 0;
+};
+
+inline uint32_t ctrl_bits(const ref::RunCfg& c) {
+  return (c.analysis_mode ? reg::CTRL_MODE : 0u) | (c.use_store ? reg::CTRL_ALG : 0u) |
+         (c.repair_en ? reg::CTRL_REPAIR_EN : 0u) | (c.spare_en ? reg::CTRL_SPARE_EN : 0u);
+}
+
+// =============================================================================
+// Model run
+// =============================================================================
+// Fresh macro contents on both sides and the same faults on both, then the
+// model on the configuration. A fault on a memory outside the run is an error,
+// is left out, and makes the result false.
+inline bool model_run(Harness& h, const ref::RunCfg& cfg, const std::vector<Inject>& faults,
+                      RunSeed& seed, ref::RunOutcome& exp) {
+  const uint32_t mask = cfg.mem_en & present_mask(h.table());
+  std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
+  std::vector<MacroModel*> macros(kNumMems, nullptr);
+  ++seed.runs;
+  for (unsigned id : h.present()) {
+    if (!((mask >> id) & 1u)) continue;
+    const uint64_t s = h.seed() * seed.per_seed + id * seed.per_mem + seed.runs * seed.per_run;
+    h.reseed_macro(id, s);
+    own[id]    = std::make_unique<MacroModel>(h.mem(id), s);
+    macros[id] = own[id].get();
+  }
+
+  bool inside = true;
+  for (const Inject& f : faults) {
+    if (!h.check(macros[f.mem] != nullptr, "fault on memory %u outside the run", f.mem)) {
+      inside = false;
+      continue;
+    }
+    h.macro(f.mem).add_fault(f.fault);
+    own[f.mem]->add_fault(f.fault);
+  }
+
+  std::array<Repair, kNumMems> func{};
+  for (unsigned id : h.present()) func[id] = h.collar_func_repair(id);
+  exp = ref::RefModel(h.table()).run(cfg, macros, &func);
+  return inside;
+}
+
+// =============================================================================
+// Design run
+// =============================================================================
+// The model lets every macro idle for the retention time before its test
+inline void load_run(Harness& h, const ref::RunCfg& cfg) {
+  h.cycle(unsigned(ref::RunHooks().pre_idle) + 8);
+  h.configure(ctrl_bits(cfg), cfg.mem_en, cfg.pause_len);
+  if (cfg.use_store) h.load_ucode(std::vector<uint32_t>(cfg.ucode.begin(), cfg.ucode.end()));
+  h.clear_logs();
+}
+
+// Operations on the controller's side of the bus
+inline std::vector<BusOp> controller_ops(const Harness& h) {
+  std::vector<BusOp> ops;
+  for (const BusOp& b : h.bus_log())
+    if (b.where < 0 && b.cmd != Cmd::IDLE) ops.push_back(b);
+  return ops;
+}
+
+// Memory, command, override, address and write data of one operation
+inline bool same_op(const Harness& h, const BusOp& b, unsigned mem, const ref::BusOp& e) {
+  const unsigned w = h.mem(mem).width;
+  bool same = b.sel.mem_id == mem;
+  switch (e.kind) {
+    case ref::BusKind::READ:
+      same = same && b.cmd == Cmd::READ && b.sel.test_en && b.sel.ovr == unsigned(e.ovr) &&
+             b.addr == e.addr;
+      break;
+    case ref::BusKind::WRITE:
+      same = same && b.cmd == Cmd::WRITE && b.sel.test_en && b.sel.ovr == unsigned(e.ovr) &&
+             b.addr == e.addr && masked(b.data, w) == e.data;
+      break;
+    case ref::BusKind::REPAIR:
+      same = same && b.cmd == Cmd::REPAIR &&
+             (b.data[0] & ((uint64_t{1} << kRepairW) - 1)) == e.data[0];
+      break;
+  }
+  return same;
+}
+
+}  // namespace cm::test
