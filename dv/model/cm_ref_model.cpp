@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <cctype>
+#include <cstdio>
 #include <fstream>
 #include <sstream>
 
@@ -1026,22 +1027,109 @@ uint32_t RunOutcome::result_reg(unsigned half) const {
   return v;
 }
 
+std::string RunOutcome::timing_error() const {
+  for (unsigned m = 0; m < kNumMems; ++m)
+    if (!mems[m].timing_error.empty())
+      return "memory " + std::to_string(m) + ": " + mems[m].timing_error;
+  return "";
+}
+
 static uint32_t sat_add(uint32_t a, uint64_t b) {
   const uint64_t s = uint64_t(a) + b;
   return s > 0xffffffffull ? 0xffffffffu : uint32_t(s);
 }
 
+// =============================================================================
+// Observed timing
+// =============================================================================
+// Position of one memory in the observed timing, and the idle cycles since
+// its last operation by the model's own schedule
+struct RefModel::Cursor {
+  const std::vector<TimedOp>* seen     = nullptr;
+  uint64_t                    own_idle = 0;
+};
+
+static std::string op_text(size_t k, const SeqOp& s) {
+  char buf[128];
+  std::snprintf(buf, sizeof buf, "operation %zu (%s pass %u element %u, %s of 0x%x)", k,
+                run_name(s.run), s.bkg, s.elem, s.write ? "write" : "read", s.laddr);
+  return buf;
+}
+
+// Idle cycles before operation s: the observed gap while the bus agrees with
+// the model, else own, the model's schedule. The first operation of a memory
+// follows the model, which lets the macro idle before its test.
+static uint64_t observed_idle(const SeqOp& s, uint64_t own, const std::vector<TimedOp>& seen,
+                              MemRun& out) {
+  if (!out.timing_error.empty()) return own;
+  const size_t k = out.timed_ops;
+  char buf[160];
+  if (k >= seen.size()) {
+    out.timing_error = op_text(k, s) + " never reached the macro";
+    return own;
+  }
+  const TimedOp& t = seen[k];
+  if (t.write != s.write || t.addr != s.laddr) {
+    std::snprintf(buf, sizeof buf, ": a %s of 0x%x reached the macro in cycle %llu",
+                  t.write ? "write" : "read", t.addr, (unsigned long long)t.cycle);
+    out.timing_error = op_text(k, s) + buf;
+    return own;
+  }
+  if (k > 0 && t.cycle <= seen[k - 1].cycle) {
+    std::snprintf(buf, sizeof buf, ": cycle %llu does not follow cycle %llu",
+                  (unsigned long long)t.cycle, (unsigned long long)seen[k - 1].cycle);
+    out.timing_error = op_text(k, s) + buf;
+    return own;
+  }
+  ++out.timed_ops;
+  if (k == 0) return own;
+
+  const uint64_t gap = t.cycle - seen[k - 1].cycle - 1;
+  if (!s.phase_first && gap < s.pause_before) {
+    std::snprintf(buf, sizeof buf, ": %llu idle cycles before it, pauses of %llu programmed",
+                  (unsigned long long)gap, (unsigned long long)s.pause_before);
+    out.timing_error = op_text(k, s) + buf;
+  }
+  if (gap >= MacroModel::kRetentionCycles) {
+    ++out.retention_gaps;
+    if (own < MacroModel::kRetentionCycles) ++out.stall_gaps;
+  }
+  return gap;
+}
+
+// Operations observed on memories that the model does not test
+static void check_untested(RunOutcome& o, const RunHooks& hooks) {
+  if (!hooks.timing) return;
+  for (unsigned m = 0; m < kNumMems; ++m) {
+    const size_t n = (*hooks.timing)[m].size();
+    if (o.mems[m].tested || n == 0) continue;
+    o.mems[m].timed        = true;
+    o.mems[m].timing_error =
+        std::to_string(n) + " operations reached the macro of an untested memory";
+  }
+}
+
 void RefModel::run_phase(const MemCfg& c, unsigned mem, const Algorithm& alg, RunKind run,
                          Ovr ovr, const Repair& func, uint32_t pause_len, MacroModel* macro,
-                         const RunHooks& hooks, MemRun& out) const {
+                         const RunHooks& hooks, Cursor& cursor, MemRun& out) const {
   out.selections.push_back(ovr);
   if (macro) macro->set_repair(override_repair(c, ovr, func));
 
   const unsigned w = c.width;
   const std::vector<SeqOp> ops = phase_ops(c, alg, run, pause_len);
   for (const SeqOp& s : ops) {
-    if (macro)
+    // Idle cycles past the retention time change nothing, so an observed
+    // stall is cut to that length
+    if (cursor.seen) {
+      const uint64_t idle =
+          observed_idle(s, cursor.own_idle + s.pause_before, *cursor.seen, out);
+      if (macro)
+        for (uint64_t k = 0; k < std::min<uint64_t>(idle, MacroModel::kRetentionCycles); ++k)
+          macro->idle_cycle();
+    } else if (macro) {
       for (uint64_t k = 0; k < s.pause_before; ++k) macro->idle_cycle();
+    }
+    cursor.own_idle = 0;
 
     BusOp b;
     b.kind = s.write ? BusKind::WRITE : BusKind::READ;
@@ -1084,13 +1172,14 @@ void RefModel::run_phase(const MemCfg& c, unsigned mem, const Algorithm& alg, Ru
     }
   }
 
-  // Pause elements after the last operation of the phase
-  if (macro) {
-    const uint64_t tail = ops.empty()
-                              ? uint64_t(num_backgrounds(w)) * alg.pause_elements() * pause_len
-                              : trailing_pause(alg, pause_len);
+  // Pause elements after the last operation of the phase; with a timing the
+  // gap to the next operation holds them
+  const uint64_t tail = ops.empty()
+                            ? uint64_t(num_backgrounds(w)) * alg.pause_elements() * pause_len
+                            : trailing_pause(alg, pause_len);
+  cursor.own_idle += tail;
+  if (macro && !cursor.seen)
     for (uint64_t k = 0; k < tail; ++k) macro->idle_cycle();
-  }
 }
 
 RunOutcome RefModel::run(const RunCfg& cfg, const std::vector<MacroModel*>& macros,
@@ -1104,6 +1193,7 @@ RunOutcome RefModel::run(const RunCfg& cfg, const std::vector<MacroModel*>& macr
     const ProgramCheck pc = check_program(cfg.ucode);
     if (pc.error) {
       o.error = pc.error;
+      check_untested(o, hooks);
       return o;
     }
     o.algorithm = pc.algorithm;
@@ -1117,6 +1207,7 @@ RunOutcome RefModel::run(const RunCfg& cfg, const std::vector<MacroModel*>& macr
   const uint32_t mask = cfg.mem_en & present;
   if (mask == 0) {
     o.error = kErrNoMemory;
+    check_untested(o, hooks);
     return o;
   }
 
@@ -1130,21 +1221,26 @@ RunOutcome RefModel::run(const RunCfg& cfg, const std::vector<MacroModel*>& macr
 
     if (macro)
       for (uint64_t k = 0; k < hooks.pre_idle; ++k) macro->idle_cycle();
+    Cursor cursor;
+    if (hooks.timing) {
+      cursor.seen = &(*hooks.timing)[mem];
+      m.timed     = true;
+    }
 
     m.phases.push_back(Phase::SELECT);
     m.phases.push_back(Phase::MAIN);
     run_phase(c, mem, o.algorithm, RunKind::MAIN, Ovr::NONE, o.func_repair[mem], cfg.pause_len,
-              macro, hooks, m);
+              macro, hooks, cursor, m);
     const bool main_fail = m.main_fails > 0;
 
     if (main_fail && (cfg.repair_en || cfg.spare_en)) {
       m.spare_run = true;
       m.phases.push_back(Phase::SPARE_A);
       run_phase(c, mem, o.algorithm, RunKind::SPARE_A, Ovr::SPARE_A, o.func_repair[mem],
-                cfg.pause_len, macro, hooks, m);
+                cfg.pause_len, macro, hooks, cursor, m);
       m.phases.push_back(Phase::SPARE_B);
       run_phase(c, mem, o.algorithm, RunKind::SPARE_B, Ovr::SPARE_B, o.func_repair[mem],
-                cfg.pause_len, macro, hooks, m);
+                cfg.pause_len, macro, hooks, cursor, m);
     }
 
     // SPARE follows the last memory that ran spare passes
@@ -1169,7 +1265,7 @@ RunOutcome RefModel::run(const RunCfg& cfg, const std::vector<MacroModel*>& macr
 
         m.phases.push_back(Phase::VERIFY);
         run_phase(c, mem, o.algorithm, RunKind::VERIFY, Ovr::FUNC, o.func_repair[mem],
-                  cfg.pause_len, macro, hooks, m);
+                  cfg.pause_len, macro, hooks, cursor, m);
         m.result = m.verify_fails ? Result::FAIL : Result::REPAIRED;
       } else {
         m.result = Result::FAIL;
@@ -1184,12 +1280,17 @@ RunOutcome RefModel::run(const RunCfg& cfg, const std::vector<MacroModel*>& macr
     }
     m.phases.push_back(Phase::RELEASE);
 
+    if (cursor.seen && m.timing_error.empty() && m.timed_ops < cursor.seen->size())
+      m.timing_error = std::to_string(cursor.seen->size() - m.timed_ops) +
+                       " operations reached the macro after the last one of the model";
+
     if (macro) macro->set_repair(o.func_repair[mem]);
     o.fail_cnt = sat_add(o.fail_cnt, m.fails.size());
     if (m.result != Result::PASS && m.result != Result::REPAIRED) all_good = false;
   }
 
   o.go = all_good;
+  check_untested(o, hooks);
   if (func_repair) *func_repair = o.func_repair;
   return o;
 }

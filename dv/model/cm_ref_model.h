@@ -292,6 +292,13 @@ struct MemRun {
   bool                  sig_offered  = false;
   Result                sig_status   = Result::UNTESTED;
   Repair                sig_repair;
+
+  // Replay of an observed timing
+  bool                  timed          = false;
+  size_t                timed_ops      = 0;   // operations matched on the bus
+  uint64_t              retention_gaps = 0;   // observed gaps of the retention time or more
+  uint64_t              stall_gaps     = 0;   // of those, gaps the own schedule keeps shorter
+  std::string           timing_error;
 };
 
 struct RunOutcome {
@@ -305,7 +312,21 @@ struct RunOutcome {
   std::array<Repair, kNumMems> func_repair{};
 
   uint32_t result_reg(unsigned half) const;  // RESULT0 (0) or RESULT1 (1)
+  std::string timing_error() const;           // first memory that disagrees with the bus
 };
+
+// =============================================================================
+// Observed bus timing
+// =============================================================================
+// One read or write as it reached a macro, with the cycle seen on the bus
+struct TimedOp {
+  bool     write = false;
+  uint32_t addr  = 0;
+  uint64_t cycle = 0;
+};
+
+// Every read and write of a run per memory, in the order they reached the macro
+using BusTiming = std::array<std::vector<TimedOp>, kNumMems>;
 
 // Hooks for a testbench that drives the sequencer alone: a forced failing
 // read and an analysis result chosen by the test.
@@ -313,6 +334,13 @@ struct RunHooks {
   std::function<bool(unsigned mem, const SeqOp&)>         force_fail;
   std::function<AnalysisResult(unsigned mem, const MemRun&)> analysis;
   uint64_t pre_idle = MacroModel::kRetentionCycles;  // idle cycles a macro sees before its test
+
+  // With a timing, the idle cycles between two operations of a memory, and
+  // so every retention decay, come from the observed cycles instead of the
+  // model's own schedule. Kind and address of each observed operation must
+  // match the model's. The first disagreement is kept in MemRun::timing_error,
+  // and the model's own schedule is used from there on.
+  const BusTiming* timing = nullptr;
 };
 
 class RefModel {
@@ -328,9 +356,11 @@ class RefModel {
   const MemTable& table() const { return table_; }
 
  private:
+  struct Cursor;
+
   void run_phase(const MemCfg& c, unsigned mem, const Algorithm& alg, RunKind run, Ovr ovr,
                  const Repair& func, uint32_t pause_len, MacroModel* macro, const RunHooks& hooks,
-                 MemRun& out) const;
+                 Cursor& cursor, MemRun& out) const;
 
   MemTable table_;
 };

@@ -355,6 +355,146 @@ void test_repair_run() {
 }
 
 // =============================================================================
+// Observed timing
+// =============================================================================
+// The model's own schedule as bus cycles: pauses plus a turnaround of 2 at
+// each element and 5 at each phase, which keeps every other gap short
+BusTiming own_timing(const RunOutcome& o, const Algorithm& alg, uint32_t pause_len) {
+  BusTiming t;
+  for (unsigned m = 0; m < kNumMems; ++m) {
+    uint64_t cycle = 1000;
+    for (const BusOp& b : o.mems[m].ops) {
+      if (b.kind == BusKind::REPAIR) continue;
+      const SeqOp& s = b.op;
+      cycle += 1 + s.pause_before + (s.first ? 2 : 0);
+      if (s.phase_first) cycle += 5 + trailing_pause(alg, pause_len);
+      t[m].push_back(TimedOp{s.write, s.laddr, cycle});
+    }
+  }
+  return t;
+}
+
+bool same_reads(const MemRun& a, const MemRun& b) {
+  if (a.ops.size() != b.ops.size() || a.fails.size() != b.fails.size()) return false;
+  for (size_t i = 0; i < a.ops.size(); ++i)
+    if (a.ops[i].rdata != b.ops[i].rdata || a.ops[i].fail != b.ops[i].fail) return false;
+  return a.result == b.result;
+}
+
+void test_timed_replay() {
+  const MemTable t = small_table();
+  RefModel m(t);
+  const MemCfg& c = t[3];
+  const uint32_t victim0 = c.laddr_of(9, 2);
+  const uint32_t victim1 = c.laddr_of(40, 1);
+  auto fresh = [&](MacroModel& mac) {
+    mac.add_fault(Fault::retention(cell_of(c, victim0, 5), 0));
+    mac.add_fault(Fault::retention(cell_of(c, victim1, 11), 1));
+    mac.add_fault(Fault::stuck(cell_of(c, c.laddr_of(20, 0), 2), 1));
+  };
+  RunCfg cfg;
+  cfg.repair_en = true;
+  cfg.mem_en    = 1u << 3;
+  cfg.use_store = true;
+  cfg.ucode     = encode_program(fault_analysis_algorithm());
+  cfg.pause_len = 100;
+
+  // The own schedule gives the untimed outcome
+  MacroModel plain_mac(c, 21);
+  fresh(plain_mac);
+  std::vector<MacroModel*> macros(kNumMems, nullptr);
+  macros[3] = &plain_mac;
+  std::array<Repair, kNumMems> func{};
+  const RunOutcome plain = m.run(cfg, macros, &func);
+  const BusTiming own = own_timing(plain, plain.algorithm, cfg.pause_len);
+
+  auto timed_run = [&](const BusTiming& timing, const RunCfg& rc) {
+    MacroModel mac(c, 21);
+    fresh(mac);
+    std::vector<MacroModel*> v(kNumMems, nullptr);
+    v[3] = &mac;
+    std::array<Repair, kNumMems> f{};
+    RunHooks hooks;
+    hooks.timing = &timing;
+    return m.run(rc, v, &f, hooks);
+  };
+  const RunOutcome same = timed_run(own, cfg);
+  const MemRun& r = same.mems[3];
+  check(r.timed && r.timing_error.empty() && r.timed_ops == own[3].size(),
+        "own schedule replays without disagreement: " + r.timing_error);
+  check(same_reads(r, plain.mems[3]), "own schedule gives the untimed reads and result");
+  check(r.retention_gaps > 0 && r.stall_gaps == 0, "pause gaps reach the retention time");
+  check(plain.mems[3].repair_loaded && plain.mems[3].phases.size() == 9,
+        "replay covers main, spare and verify passes");
+
+  // A stall before element 2 of pass 0 of March C-: every cell holds 1, and
+  // only the victim decaying to 0 fails r1
+  RunCfg rom = cfg;
+  rom.use_store = false;
+  rom.repair_en = false;
+  MacroModel rom_mac(c, 21);
+  rom_mac.add_fault(Fault::retention(cell_of(c, victim0, 5), 0));
+  macros[3] = &rom_mac;
+  const RunOutcome rom_plain = m.run(rom, macros);
+  check(rom_plain.fail_cnt == 0, "March C- without a stall misses the retention fault");
+  BusTiming stall = own_timing(rom_plain, rom_plain.algorithm, 0);
+  size_t at = 0;
+  for (const BusOp& b : rom_plain.mems[3].ops) {
+    if (b.op.bkg == 0 && b.op.elem == 2 && b.op.first) break;
+    ++at;
+  }
+  for (size_t k = at; k < stall[3].size(); ++k) stall[3][k].cycle += 5000;
+  MacroModel stall_mac(c, 21);
+  stall_mac.add_fault(Fault::retention(cell_of(c, victim0, 5), 0));
+  macros[3] = &stall_mac;
+  RunHooks hooks;
+  hooks.timing = &stall;
+  const RunOutcome stalled = m.run(rom, macros, nullptr, hooks);
+  const MemRun& sr = stalled.mems[3];
+  check(sr.timing_error.empty() && sr.retention_gaps == 1 && sr.stall_gaps == 1,
+        "one stall gap: " + sr.timing_error);
+  check(sr.fails.size() == 1 && sr.fails[0].pass == 0 && sr.fails[0].elem == 2 &&
+            sr.fails[0].rpos == 0 && sr.fails[0].laddr == victim0 &&
+            popcount(sr.fails[0].syndrome) == 1 && get_bit(sr.fails[0].syndrome, 5),
+        "the stall decays the victim before its r1 in pass 0");
+
+  // Disagreements with the bus
+  auto error_of = [&](const BusTiming& timing, const RunCfg& rc) {
+    return timed_run(timing, rc).timing_error();
+  };
+  auto has = [](const std::string& s, const char* what) {
+    return s.find(what) != std::string::npos;
+  };
+  BusTiming bad = own;
+  bad[3][10].addr ^= 1u;
+  check(has(error_of(bad, cfg), "operation 10 "), "a wrong address is reported");
+  bad = own;
+  bad[3][20].write = !bad[3][20].write;
+  check(has(error_of(bad, cfg), "operation 20 "), "a wrong kind is reported");
+  bad = own;
+  bad[3].pop_back();
+  check(has(error_of(bad, cfg), "never reached"), "a missing operation is reported");
+  bad = own;
+  bad[3].push_back(TimedOp{false, 0, bad[3].back().cycle + 1});
+  check(has(error_of(bad, cfg), "after the last one"), "an extra operation is reported");
+  bad = own;
+  bad[3][30].cycle = bad[3][29].cycle;
+  check(has(error_of(bad, cfg), "does not follow"), "a repeated cycle is reported");
+  bad = own;
+  size_t paused = 0;
+  for (const BusOp& b : plain.mems[3].ops) {
+    if (b.kind != BusKind::REPAIR && b.op.pause_before > 0 && !b.op.phase_first) break;
+    if (b.kind != BusKind::REPAIR) ++paused;
+  }
+  for (size_t k = paused; k < bad[3].size(); ++k) bad[3][k].cycle -= 10;
+  check(paused < bad[3].size() && has(error_of(bad, cfg), "programmed"),
+        "a shortened pause is reported");
+  bad = own;
+  bad[0].push_back(TimedOp{true, 3, 50});
+  check(has(error_of(bad, cfg), "untested"), "an operation on an untested memory is reported");
+}
+
+// =============================================================================
 // Analysis
 // =============================================================================
 FailRead main_fail(const MemCfg& c, uint32_t lrow, std::initializer_list<unsigned> ios) {
@@ -713,6 +853,7 @@ int main(int argc, char** argv) {
   test_fault_free_run();
   test_stuck_at_run();
   test_repair_run();
+  test_timed_replay();
   test_analysis();
   test_program_files(argc > 1 ? argv[1] : "dv/tests/cases");
   std::printf("%d checks, %d failed\n", g_checks, g_fails);
