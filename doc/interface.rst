@@ -64,7 +64,9 @@ listed below.
 The start pin is synchronized by two flops that reset to high, so a pin
 held high through reset does not start a run. A rising edge of the
 synchronized pin starts a run while the controller is idle and is ignored
-otherwise. ``done_o`` rises when a run ends and stays high until the next
+otherwise. For the meeting rules of section 8, the edge happens in cycle
+P + 2, where P is the cycle at whose ending clock edge ``start_i`` is
+first sampled high. ``done_o`` rises when a run ends and stays high until the next
 run starts.
 
 The fuse port is ready while no run is in progress, no earlier fuse value
@@ -244,7 +246,9 @@ access cycle, and a run ends in its last cycle with BUSY set (done, BUSY and
 the interrupt bits change at the edge ending that cycle). Address bits 1:0
 are ignored. A transfer still in progress when the controller reset asserts
 is never completed, and a master that is not reset with the controller must
-start it again after the reset. Write
+start it again after the reset. A master that still holds PSEL and PENABLE
+when the reset ends is seen as a new transfer whose first access cycle is
+the first cycle after the reset, so it gets its wait state and completes. Write
 strobes apply per byte. An access ends with PSLVERR, and changes nothing,
 when it meets one of the cases below.
 
@@ -290,7 +294,8 @@ The register map is listed below. Reset values are given for a chip table
 
 START clears STATUS (except BUSY, which is set), ERROR, RESULT0, RESULT1,
 SPARE and the counters. A CMD write with both START and ABORT while idle
-starts a run and ignores ABORT. FAIL_CNT counts the failing reads of every
+starts a run and ignores ABORT. An ABORT write while idle has no effect and
+ends without error. FAIL_CNT counts the failing reads of every
 phase. SPARE holds the bad spares found by the last memory that ran spare
 passes. DONE and ERROR of IRQ_STATUS are set when a run
 ends and when it ends with an error, and ``irq_o`` is the OR of the enabled

@@ -235,6 +235,8 @@ void Harness::check_sim_errors() {
   // Assertions fire on the random initial state until the reset has settled
   if (!checks_on_) return;
   error("simulation reported an error (assertion or $error, printed above)");
+  // A property that keeps failing prints every cycle, so the test ends here
+  throw Watchdog("stopped at the first simulation error");
 }
 
 // =============================================================================
