@@ -11,9 +11,10 @@ JOBS       ?= $(shell nproc)
 # Shipped builds: file list and top module
 BUILDS          := cm_mbist_top cm_mbist_collar cm_mbist_tbus_stage
 LINT_WAIVERS    := rtl/cm_lint_waivers.vlt
-# The package is shared by every build, and each build uses a subset of it
+# The package is shared by every build, and each build uses a subset of it.
+# Outputs connected by name to nothing are left open on purpose.
 SLANG_WAIVERS   := -Wno-unused-package-parameter -Wno-unused-package-subroutine \
-                   -Wno-unused-package-typedef
+                   -Wno-unused-package-typedef -Wno-empty-output-connection
 
 .PHONY: all lint elab test mutants clean $(addprefix lint-,$(BUILDS))
 
@@ -57,6 +58,7 @@ test: dv-test bira
 include dv/coverage.mk
 include dv/formal/formal.mk
 include syn/synth.mk
+include dv/gl.mk
 
 # =============================================================================
 # Mutants
