@@ -31,11 +31,33 @@ foreach flop [all_registers] {
   }
 }
 
+# A path into a latch of a register file borrows time and always shows zero
+# slack, so flops and outputs are the endpoints here. Paths through the
+# latches are timed to the flops behind them, and the latches get a section
+# of their own.
+set flop_pins [all_registers -edge_triggered -data_pins]
+set latch_pins [all_registers -level_sensitive -data_pins]
+
+# Clock gate enables are endpoints too, because their latch is inside a cell
+set gate_pins {}
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell ref_name] eq "sg13g2_lgcp_1"} {
+    lappend gate_pins [get_pins [get_full_name $cell]/GATE]
+  }
+}
+set end_pins [concat $flop_pins $gate_pins]
+
 set channel [open $report w]
 close $channel
 
 section $report worst
-report_checks -path_delay max -scenes slow -from $starts -digits 3 >> $report
+report_checks -path_delay max -scenes slow -from $starts -to [concat $end_pins [all_outputs]] \
+  -digits 3 >> $report
+
+section $report latches
+if {[llength $latch_pins] > 0} {
+  report_checks -path_delay max -scenes slow -from $starts -to $latch_pins -digits 3 >> $report
+}
 
 section $report outputs
 report_checks -path_delay max -scenes slow -from $starts -to [all_outputs] -digits 3 >> $report
@@ -52,8 +74,15 @@ foreach cell [get_cells *] {
 
 foreach unit [lsort [dict keys $units]] {
   section $report "unit $unit"
-  report_checks -path_delay max -scenes slow -from $starts -to [get_cells $unit/*] \
-    -digits 3 >> $report
+  set unit_pins {}
+  foreach pin $end_pins {
+    if {[string match $unit/* [get_full_name $pin]]} {
+      lappend unit_pins $pin
+    }
+  }
+  if {[llength $unit_pins] > 0} {
+    report_checks -path_delay max -scenes slow -from $starts -to $unit_pins -digits 3 >> $report
+  }
 }
 
 # =============================================================================
