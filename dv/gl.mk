@@ -78,8 +78,9 @@ GL_CPP_SRC  = $(DV_DIR)/cpp/cm_main.cpp \
               $(GL_DIR)/cm_gl_tests.cpp
 
 # Cell library: timing checks are ignored, and only its files carry a
-# timescale
-GL_VFLAGS   = -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+# timescale. The register files' latch cells become latches of the
+# functional netlist, which are intended.
+GL_VFLAGS   = -Wno-SPECIFYIGN -Wno-TIMESCALEMOD -Wno-LATCH
 
 GL_BIN   := $(GL_BUILD)/sim/Vcm_tb_top
 GL_TESTS ?= gl_march_production

@@ -759,7 +759,11 @@ CM_TEST(meet_pin_edge_ucode_write, kTestTable, 3'000'000) {
                   uc_end()});
     h.configure(reg::CTRL_ALG, mask);
     const Meeting m = write_meets_pin(h, offset, reg::UCODE, uc_read(false));
-    h.check(h.wait_run_end(h.run_cycles_bound(mask)) != 0, "offset %d: run did not end", offset);
+    // A refused program has ended the run by now, a good one may still run
+    if (m.done_rise == 0) {
+      h.check(h.wait_run_end(h.run_cycles_bound(mask)) != 0, "offset %d: run did not end",
+              offset);
+    }
     h.cycle(40);
     const uint32_t err = h.rd(reg::ERROR);
     if (offset <= 0) {
