@@ -258,7 +258,7 @@ The plan with the changes of section 5, the allocation as built, the CAM merge r
      - A configuration or ABORT write meeting the start pin edge had no stated outcome.
      - Medium
      - Meeting rows: the configuration write applies to the run, the ABORT is ignored.
-     - ``meet_start_pin_and_write`` (START only); the two new rows are not yet tested
+     - ``meet_start_pin_and_write``, ``meet_pin_edge_start_write``, ``meet_pin_edge_ctrl_write``, ``meet_pin_edge_mem_en_write``, ``meet_pin_edge_abort_write``
    * - E5
      - 'In the same cycle' was undefined for a two-cycle access and for the end of a run.
      - Low
@@ -268,4 +268,88 @@ The plan with the changes of section 5, the allocation as built, the CAM merge r
      - A transfer held across a controller reset by a master outside the reset had no stated outcome.
      - Low
      - Such a transfer is never completed and must be started again.
-     - Not tested
+     - ``reset_held_apb_access``, ``reset_held_fuse_transfer``, ``reset_held_export_nibble``, ``reset_held_signature_offer``
+
+7 Findings on the latch-based payload store
+===========================================
+
+The change of the payload store from clock-gated flops to latches was reviewed before it was built, and gave the findings below.
+
+.. list-table:: Payload store findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - In Verilator, a read of an entry in the cycle in which it is written returned the previous write's data in 2,392 of 5,065 such cycles over 40,000 random cycles, because the gated clock opens the latch before the reader's flop samples. Hardware and Icarus return the old data.
+     - Medium
+     - A read of the entry written in the same cycle is not supported. The register file has a read enable, driven by the reader's own condition (closed CAM entries, valid queue head), and an assertion flags the case.
+     - Assertion ``a_read_during_write`` in every simulation of ``make test``; assumed in ``cm_rf:equiv``
+   * - R2
+     - Latches are not scan cells, so a logic BIST would see unknown values from entries that were never written.
+     - Medium
+     - A test enable reaches every clock gate of the register file, and with it high every latch follows the write data register. It is tied low until the block has a scan enable.
+     - ``cm_rf:equiv`` (test enable free)
+   * - R3
+     - ``formalff -declockgate`` converts a clock gate only when its AND is a gate cell. A gate left unconverted would give a proof of a different model.
+     - Low
+     - The AND is mapped to a gate first, and the scripts fail on any latch or any flop whose clock is not the top clock.
+     - Every task of ``make formal``
+   * - R4
+     - The CAM proofs refuse latches.
+     - Low
+     - The proofs read a flop-based twin of the register file, and a bounded proof shows that twin and latch version agree at the ports.
+     - ``cm_rf:equiv`` (4 entries of 8 bits, BMC depth 40, 20 clock cycles)
+   * - R5
+     - The CAM's copy of the last written syndrome and the register file's write data register loaded the same data on the same enable, so 256 flops were built twice.
+     - Low
+     - The register file outputs its write data register, and the CAM merges into it.
+     - ``diag_double_read_one_record``, ``cm_cam:records``
+   * - R6
+     - A latch with reset (sg13g2_dlhrq_1) would save 3.6 um2 per bit over a latch without reset.
+     - Low
+     - Not taken. The flow maps latches to sg13g2_dlhq_1 only, so the cell would have to be instantiated by hand in a synthesis-only file.
+     - Not applicable
+
+8 Findings on the area changes
+==============================
+
+The second area attempt changed the plan in six places, and the changes were
+reviewed after they were built: the return register became the comparator's
+syndrome register, the expected-data generator moved into the comparator,
+write data on the bus is no longer masked to the memory width, the tag line
+tap became a registered one-hot select, microcode store writes land one edge
+later through per-word clock gates, and configuration, counter and store
+registers load through clock gates that are also open during reset. The
+review worked reads in flight at the credit limits, every latency and bus
+stage combination, background changes, store writes against a start, and
+resets through these changes, and found the faults below.
+
+.. list-table:: Area change findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - The synthesis timing report ended paths at flop data pins and outputs only, so about 150 clock gate enable paths, the new ones included, were never reported before layout.
+     - Medium
+     - The enable pins of every clock gate are endpoints of the worst-path and per-unit reports.
+     - ``make synth`` (sections ``worst`` and ``unit``)
+   * - Q2
+     - The specification gave the most reads in flight as D + 2 in section 3.2 and F = D + 3 in section 7.1. A model written from section 3.2 marks the CAM full one entry later, and its record stream differs from the design at the eleventh failing address of an element with D = 3.
+     - Low
+     - F is stated as the constant D + 3, one more than the most reads in flight.
+     - ``diag_cam_fill_stalled_export``, ``diag_random_maps``
+   * - Q3
+     - A store write whose access cycle meets the start pin edge lands at the edge at which the program check reads its first word, with no margin and no test.
+     - Low
+     - The landing edge is stated in the specification, an assertion flags a store write landing during the check, and the case is tested at three offsets.
+     - ``meet_pin_edge_ucode_write``, assertion ``a_no_landing_in_check``

@@ -161,8 +161,9 @@ to the cycle in which its selection is released.
 
 A read is issued only while the read credit is high. The reads in flight
 in a cycle are the reads issued in earlier cycles that have not yet left the
-comparator. Their number is at most F = D + 3, which is also their number in
-a long run of reads. The credit is high while the entries of the CAM in use
+comparator. Their number is at most D + 2, which is also their number in a
+long run of reads, and the CAM rule of section 7.1 allows for F = D + 3 of
+them. The credit is high while the entries of the CAM in use
 plus the reads in flight are fewer than 16, and the summaries queued at the
 analyzer plus the reads in flight are fewer than 12, so a fault-free run is
 never held. While failing reads wait in the analyzer's queue or the CAM is
@@ -218,7 +219,10 @@ checked.
    ================= ===========================================================
 
 A program of only END is legal and runs no operation. The check scans at
-most 64 words, one per cycle.
+most 64 words, one per cycle. A store word written over APB is registered
+and lands in the store one clock edge after the write takes effect at the
+port, which is no later than the first word that the check reads in a run
+started by a pin edge in the same cycle.
 
 4 Data backgrounds
 ==================
@@ -240,7 +244,8 @@ test mode while the selection has test enable set and names its memory ID.
 
 A read request placed on the bus in cycle t is sampled by the macro at the
 end of cycle t. Its data appears on the collar's return output L cycles
-later and reaches the controller's return register S cycles later again.
+later and reaches the controller S cycles later again, where the
+comparator's first register takes its syndrome.
 A collar returns zero on every cycle except the one that carries the data of
 its own test-mode read, so the return channel is the OR of all collars and
 bus stages.
@@ -296,7 +301,11 @@ comparison is on the physical row of the address.
 
 The comparator forms the Hamming syndrome, expected data XOR read data
 masked to W bits, for every read. A read fails when its syndrome is not
-zero. Every operation leaves the comparator in issue order, with its pass,
+zero. The read data is not registered before the comparator. Its first
+stage registers the syndrome, formed from the bus and from expected data
+that a data generator inside the comparator rebuilds from the operation's
+background and polarity, and its second stage reduces it and forms the fail
+summary. Every operation leaves the comparator in issue order, with its pass,
 element, read position, physical row and column, element-end and pass-end
 markers, fail flag and syndrome.
 
@@ -332,7 +341,8 @@ element-end marker of that element reaches it. Only open entries match. A
 failing read that matches an open entry merges into it, and a miss
 allocates a new entry.
 
-Let F be the most reads in flight for the memory, D + 3. The CAM is full
+Let F be D + 3, one more than the most reads in flight for the memory
+(section 3.2). The CAM is full
 when its open entries reach 16 - F. A failing read that misses every open
 entry and finds the CAM full closes the oldest open entry with the partial
 flag set before it allocates. A read that hits an open entry merges and
@@ -343,6 +353,20 @@ algorithm. The read credit is low while the entries in use plus the reads
 in flight reach 16.
 
 Spare and verify passes never enter the CAM.
+
+The syndromes and element tags of the entries, and the analyzer's summary
+queue (section 8.1), are held in latch-based register files. Every flop of
+the library has a reset pin, and a flop without reset needs a tie cell,
+which makes it about twice the area of a latch. Write data is registered
+at the end of the write cycle and enters the entry's latches in the first
+half of the next cycle, so a read in the cycle after a write returns the
+new data. A read of the entry that is written in the same cycle is not
+supported and is flagged by an assertion. The CAM reads only closed
+entries, and the queue reads only its head while the head is valid. The
+latches have no reset, and each reader keeps valid bits of its own. With
+the register file's test enable high, every latch follows the write data
+register, so a scan test sees no unknown value from an entry that was
+never written.
 
 7.2 Syndrome compressor
 -----------------------
@@ -394,6 +418,43 @@ idempotent, inversion and state coupling with the aggressor in a random
 cell of the same word row. R is reported for March C- and for the
 fault-analysis program (section 9).
 
+7.5 Export progress
+-------------------
+
+While the receiver holds exp_ready high, the exporter takes a fault record
+from the CAM within T(W) cycles of the record being offered, where W is the
+width of the memory under test. T(W) is the time the stream needs, at one
+nibble per cycle, to send a group marker and the longest record of that
+width. That record has the type and partial bits, a 14-bit address, an
+8-bit read mask and a 10-bit raw code for every symbol, which is the
+compressor's worst case.
+
+::
+
+   T(W) = ceil((19 + 2 + 14 + 8 + 10 x ceil(W/8)) / 4)
+
+Bits of earlier items that are still in the exporter do not lengthen the
+wait, because a record is taken as soon as its last symbol code is formed,
+before its own bits have been sent. With exp_ready held high, the last
+nibble of a group is sent at most 5 cycles after the CAM's group end is
+taken.
+
+The table below gives T(W) for the widths of the proofs and for the widest
+memory, together with the tighter bound that the progress proof
+establishes for the design, 11 cycles plus 2.5 cycles for every symbol
+after the first, rounded up.
+
+.. table:: Record wait bound
+
+   ===== ======= ====== ============
+   W     Symbols T(W)   Proved bound
+   ===== ======= ====== ============
+   8     1       14     11
+   32    4       21     19
+   64    8       31     29
+   256   32      91     not proved
+   ===== ======= ====== ============
+
 8 Redundancy analysis and repair
 ================================
 
@@ -423,7 +484,11 @@ failing (row, IO) not already stored and not on a must-repair line.
   remaining cell that finds it full makes the memory unrepairable.
 
 Fail summaries wait in a queue of 12 entries (the most reads in flight
-plus one), and the read credit is held as section 3.2 states.
+plus one), and the read credit is held as section 3.2 states. The oldest
+entry is held in a register, so a summary is examined two cycles after it
+enters the queue at the earliest, and one summary can be examined per cycle.
+A re-check examines one store slot per cycle, and each slot is read one
+cycle before it is examined.
 
 8.2 Spare passes
 ----------------
@@ -569,3 +634,45 @@ stay untested. Done and the aborted flag are set, and busy falls, at most
 
 The interface document lists every place where requests meet on one
 register, resource or address, and the outcome for each.
+
+11 Formal proofs
+================
+
+The syndrome CAM and the exporter are proved with SymbiYosys against two
+checkers of the verification environment, one per unit. Every property is
+one expression over registered state, and each CAM proof assumes the
+properties of the CAM proofs before it. The proofs, their sizes and their
+depths are listed below.
+
+.. table:: Proofs
+
+   ============== ========================================== ================= ================================
+   Proof          Properties                                 Size              Method
+   ============== ========================================== ================= ================================
+   CAM queue      Entry counts, full limit, credit rule,     16 entries,       k-induction, unbounded, depth 2
+                  queue slots and flags                      keys free
+   CAM order      Records close and leave in allocation      16 entries,       k-induction, unbounded, depth 2
+                  order, nothing lost or duplicated          keys free
+   CAM records    Record payload, allocation on a miss,      16 entries        k-induction, unbounded, depth 2
+                  open keys unique, offer held
+   CAM reach      Full CAM, partial close, merge, credit     16 entries        Cover, BMC depth 24
+                  low, export while full, abort
+   Exp framing    Stream hold, first and last flags, group   W up to 256       PDR, unbounded
+                  ends
+   Exp progress   Record and group end waits (section 7.5)   W up to 64        PDR, unbounded
+   Exp reach      Each wait bound reached for 1 to 4         W up to 32        Cover, BMC depth 36
+                  symbols, abort in group
+   RF twin        Latch register file and its flop twin      4 entries of      BMC depth 40 (20 clock cycles),
+                  agree at the ports                         8 bits            both clock phases
+   ============== ========================================== ================= ================================
+
+The CAM proofs take flops only, so they read a flop-based twin of the
+register file. The RF twin proof compares the two on the entries written
+since the last reset, with no write in reset and no read of the entry
+written in the same cycle. The progress proof does not finish at 256
+bits. The same checkers are bound as concurrent assertions into every CAM and exporter of the top-level
+testbench and of the compression ratio bench, so every property also runs
+at full size (16 entries, memories up to 256 bits wide) in each simulation.
+There, memories up to 64 bits are held to the proved record wait bound and
+wider memories to T(W). The assumptions of the proofs are checked as
+assertions in simulation.
