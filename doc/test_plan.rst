@@ -240,6 +240,7 @@ S10.3 Abort in each phase within 24 cycles     abort_each_phase_24_cycles, cov_a
                                                seq:abort_analyze, seq:abort_repair, seq:abort_verify, seq:abort_release,
                                                seq:abort_signature_wait
 S10.3 Abort of a pause and of a held read      seq:abort_pause, seq:abort_credit_low
+S10.3 Failing read in flight at an abort       diag_abort_failing_read_in_flight
 S10.3 Abort cuts export, withdraws signature   export_cut_by_abort, signature_withdrawn_by_abort,
                                                diag_abort_ready_low_mid_group, bira:signature_abort
 I6.1  ABORT while idle                         regs_abort_while_idle

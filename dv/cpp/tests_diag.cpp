@@ -775,6 +775,71 @@ CM_TEST(diag_abort_ready_low_mid_group, kTestTable, 8'000'000) {
   }
 }
 
+// Abort while a failing read is in flight: the read belongs to the aborted
+// run, so it must never reach the CAM, the stream or the next run
+CM_TEST(diag_abort_failing_read_in_flight, kTestTable, 8'000'000) {
+  for (unsigned round = 0; round < 2; ++round) {
+    const unsigned mem = round ? 19u : 11u;
+    Capture cap;
+    StreamDecoder dec(h.table());
+
+    DiagRun a = prepare(h, analysis_cfg(1u << mem), busy_faults(h, mem, 6));
+
+    // The first failing read after a third of the reads, in the model's order
+    std::vector<bool> read_fails;
+    for (const rm::BusOp& op : a.exp.mems[mem].ops) {
+      if (op.kind == rm::BusKind::READ) read_fails.push_back(op.fail);
+    }
+    size_t target = read_fails.size() / 3 + h.rng().below(unsigned(read_fails.size() / 3));
+    while (target < read_fails.size() && !read_fails[target]) ++target;
+    if (!h.check(target < read_fails.size(), "model predicts a failing read to abort on")) return;
+
+    launch(h, a, cap, 100);
+    const auto capture = h.on_sample;
+    size_t   log_pos  = h.bus_log().size();
+    size_t   reads    = 0;
+    bool     posted   = false;
+    unsigned abort_id = 0;
+    h.on_sample = [&](Harness& x) {
+      capture(x);
+      const std::vector<BusOp>& log = x.bus_log();
+      for (; log_pos < log.size(); ++log_pos) {
+        const BusOp& b = log[log_pos];
+        if (b.where != -1 || b.cmd != Cmd::READ || !b.sel.test_en || b.sel.mem_id != mem) continue;
+        if (reads++ == target && !posted) {
+          posted   = true;
+          abort_id = x.apb_post(true, reg::CMD, reg::CMD_ABORT);
+        }
+      }
+    };
+
+    const uint64_t limit = h.now() + run_limit(h, a);
+    while (!posted && !h.done_pin() && h.now() < limit) h.cycle();
+    if (!h.check(posted, "failing read %zu reached the bus", target)) return;
+    h.wait_apb(abort_id);
+    h.check(!h.apb_result(abort_id).err, "ABORT write accepted");
+    uint64_t done_at = 0;
+    for (unsigned i = 0; i <= 24 && !done_at; ++i) {
+      if (h.done_pin()) done_at = h.now();
+      else h.cycle();
+    }
+    h.check(done_at != 0, "done within 24 cycles of the abort");
+    const size_t held = cap.nibbles.size();
+    h.cycle(200);
+    h.check(cap.nibbles.size() == held, "nothing exported after the abort");
+    h.on_sample = capture;
+
+    for (size_t i = a.first_nibble; i < cap.nibbles.size(); ++i) dec.push(cap.nibbles[i]);
+    compare_groups(h, dec.groups(), a.groups, 0, dec.groups().size(), "before the abort");
+
+    DiagRun b = prepare(h, analysis_cfg(1u << mem), busy_faults(h, mem, 12));
+    launch(h, b, cap);
+    finish(h, b, cap);
+    h.on_sample = nullptr;
+    compare_run(h, b, cap, dec, 1);
+  }
+}
+
 // =============================================================================
 // Random fault maps
 // =============================================================================
