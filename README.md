@@ -11,19 +11,19 @@ IHP SG13G2 at 64 MHz.
 ```
               APB4   start/done/go   fuse in   signature out   export stream
                |          |             |            ^               ^
-  +------------v----------v-------------v------------|---------------|----+
+  +------------v----------v-------------v------------|---------------|-------+
   | cm_mbist_regs --> cm_mbist_seq (store, ROM, phases, credit)         |    |
   |                      |                                              |    |
-  |                 cm_mbist_addr + cm_mbist_bkg                        |    |
+  |                 cm_mbist_addr + cm_mbist_bkg (write data)           |    |
   |                      |                                              |    |
   |                 cm_mbist_tbus --------- selection, request -------+ |    |
-  |                      ^                                            | |    |
-  |   cm_mbist_cmp <-----+---- return data <------------------------+ | |    |
-  |     |      |                                                    | | |    |
-  |     |   cm_mbist_bira --> cm_mbist_rep (repair value, signature)| | |    |
-  |   cm_mbist_cam --> cm_mbist_exp (+ cm_mbist_hsc) ---------------|-|-+    |
-  +-----------------------------------------------------------------|-|------+
-                                                                    | v
+  |                      | tag line                                   | |    |
+  |   cm_mbist_cmp (expected data) <---- return data <------------+   | |    |
+  |     |      |                                                  |   | |    |
+  |     |   cm_mbist_bira --> cm_mbist_rep (repair value, signature)  | |    |
+  |   cm_mbist_cam --> cm_mbist_exp (+ cm_mbist_hsc) -------------|---|-+    |
+  +---------------------------------------------------------------|---|------+
+                                                                  |   v
         collar 0 -- collar 1 -- ... -- collar 7 -- bus stage -- collar 8 -- ...
            |           |                  |                        |
          SRAM        SRAM               SRAM                     SRAM
@@ -47,35 +47,41 @@ IHP SG13G2 at 64 MHz.
   the loaded repair, and a repair signature port. A fuse input port restores
   repairs at power-up.
 - APB4 register port with a C header (`sw/cm_mbist_regs.h`).
+- Syndrome payload and analyzer queue in latch-based register files, which
+  need no tie cell and about half the area of flops in this library.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file, file lists `cm_mbist_top.f`, `cm_mbist_collar.f`, `cm_mbist_tbus_stage.f` |
-| `doc/` | Specification, interface (ports, registers, bus, stream) and design review |
-| `dv/` | Verilator harness, reference model, tests, analyzer and sequencer benches, formal proofs, mutants, microcode cases in `dv/tests/cases` |
+| `doc/` | Specification, interface (ports, registers, bus, stream), design review and test plan |
+| `dv/` | Verilator harness, reference model, tests, analyzer and sequencer benches, formal proofs, mutants, gate-level runs, microcode cases in `dv/tests/cases` |
 | `syn/` | OpenROAD flow configuration and SDC for IHP SG13G2 |
 | `sw/` | Register header |
 
 ## Use
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys and the
-OpenROAD flow. The test command is `make test`; CI runs `.ci/run`, which calls
-`make lint`, `make elab`, `make test`, `make formal`, `make coverage` and
-`make mutants`.
+The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
+Icarus Verilog and the OpenROAD flow. The test command is `make test`. CI
+runs `.ci/run`, which calls `make lint`, `make elab`, `make test`,
+`make formal`, `make coverage` and `make mutants`. Synthesis, layout and the
+gate-level runs are release checks outside CI.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the controller, collar and bus stage builds |
-| `make elab` | Yosys elaboration: no latch outside the clock gate, loop, undriven or multiply driven net |
-| `make test` | Top-level tests on the test and chip tables, sequencer bench, model and decoder checks, compression ratio, analyzer bench |
+| `make elab` | Yosys elaboration: no latch outside the clock gate and the register file, no loop, undriven or multiply driven net |
+| `make test` | Top-level tests on the test and chip tables with the formal checkers bound, sequencer bench, model and decoder checks, compression ratio, analyzer bench |
 | `make ratio` | Compression ratio R on three 128 Kb memories |
 | `make bira` | Analyzer bench with 10,000 random fault maps and the repair rate |
-| `make formal` | SymbiYosys proofs of the CAM and exporter |
+| `make formal` | SymbiYosys proofs of the CAM, the exporter and the register file |
 | `make coverage` | Line, branch and cover-point coverage of the RTL |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make synth` | Synthesis and timing of the controller and a 256-bit collar |
+| `make pnr-controller`, `make pnr-collar`, `make pnr-tbus_stage` | Layout of each block at both corners |
+| `make gl-test` | The synthesized controller netlist in the Verilator harness (after `make synth-controller`) |
+| `make gl-x` | The same netlist in Icarus from unknown state, with every control output checked after reset |
 
 ## Measured results
 
@@ -89,9 +95,9 @@ tests `march_cycle_bounds_test_table` (test table) and `march_cycle_bounds`
 
 | Memory | Longest pass | Bound 10N + 24 | Whole memory | Bound B(10N + 24) |
 |---|---|---|---|---|
-| 256 x 8 | 2,566 | 2,584 | 10,270 | 10,336 |
+| 256 x 8 | 2,566 | 2,584 | 10,269 | 10,336 |
 | 512 x 256 | 5,126 | 5,144 | 46,143 | 46,296 |
-| 16K x 16 | 163,846 | 163,864 | 819,239 | 819,320 |
+| 16K x 16 | 163,846 | 163,864 | 819,238 | 819,320 |
 
 Compression ratio R (`make ratio`), fault-analysis mode, 100 / 250 / 500
 faults per memory, targets 35% (address and March syndrome) and 25%
@@ -111,66 +117,126 @@ repairs 7,879 of the 7,879 maps that the exhaustive allocator finds
 repairable (100.0%, target 98%), never claims a repair that leaves a failing
 cell, and matches the reference model's allocation on every map.
 
-Synthesis on IHP SG13G2 (`make synth`, slow corner, before placement):
+Synthesis on IHP SG13G2 (`make synth`, slow corner, before placement). The
+counts are the synthesized netlist's and include the buffers of synthesis,
+which the flow removes at floorplan.
 
-| Block | Cells | Target | Worst setup slack at 15.6 ns |
+| Block | Cells | Without buffers | Area | Target | Worst setup slack at 15.6 ns |
+|---|---|---|---|---|---|
+| Controller `cm_mbist_top` | 28,699 | 25,675 | 598,000 um2 | under 30,000 cells | +7.53 ns |
+| Collar at W = 256 | 1,056 | | 15,900 um2 | under 1,500 cells | +5.1 ns |
+
+The controller's figures before the second area attempt were 31,901 cells
+and 723,000 um2 (`make synth` on the previous design), of which 8,739 were
+flops. The latch-based register files and the comparator and register
+changes took it to 4,096 flops and 4,688 latches.
+
+Cells per unit of the controller (`make synth`), against the guides of the
+architecture:
+
+| Unit | Cells | Guide | Worst setup slack |
 |---|---|---|---|
-| Controller `cm_mbist_top` | 31,834 | under 30,000 | +8.0 ns |
-| Collar at W = 256 | 1,056 | under 1,500 | +5.1 ns |
+| Register port | 1,334 | 1,500 | +7.53 ns |
+| Sequencer with store and ROM | 3,713 | 3,500 | +9.13 ns |
+| Address and write-data generators | 1,490 | 1,700 | +10.41 ns |
+| Test bus master and comparator (with the expected-data generator) | 6,933 | 3,000 | +10.22 ns |
+| CAM with payload store | 9,231 | 10,000 | +11.58 ns |
+| Compressor and exporter | 1,124 | 2,300 | +8.57 ns |
+| Analyzer with queue, and repair unit | 4,861 | 4,500 | +10.46 ns |
 
-The count is the synthesized netlist's and includes 3,544 buffers that the
-flow removes at floorplan; without them the controller has 28,290 cells.
-Layout with the stock flow (`make pnr-collar`, `make pnr-tbus_stage`): the
-collar routes with setup slack +2.3 ns at the slow corner, hold slack
-+0.20 ns at the fast corner, no unrouted net and no router DRC violation; the
-bus stage with +9.8 ns and +0.33 ns. The controller's layout has not
-finished.
+Layout (`make pnr-<block>`, OpenROAD flow, slow and fast corners):
 
-Cells per unit of the controller (`make synth`): CAM with payload 9,146,
-analyzer 5,886, comparator 5,448, sequencer 4,384, test bus master 1,769,
-register port 1,593, address generator 834, two background generators 652
-each, exporter 748 with compressor 363, repair unit 346.
+| Block | Cells | Core area | Setup slack slow / fast | Hold slack slow / fast | Unrouted nets | Router DRC violations |
+|---|---|---|---|---|---|---|
+| Collar at W = 256 | 2,760 | 228,386 um2 | +2.34 / +4.69 ns | +0.49 / +0.20 ns | 0 | 0 |
+| Bus stage with request stage | | | +9.8 ns (slow) | +0.33 ns (fast) | 0 | 0 |
+| Controller | not finished | | | | | |
+
+The collar's die is set by its 1,900 pins, so its utilization is 12%. The
+controller's layout (`make pnr-controller`) did not reach the end of
+detailed routing in two attempts, and is listed under known issues. After
+global route of the current design it has 32,842 cells on a core of
+1,316,133 um2 (52% utilization), setup slack +1.96 ns at the slow corner
+and +9.32 ns at the fast corner, hold slack +0.22 ns (slow) and +0.20 ns
+(fast), and 0.94 ns of the 7.55 ns that the payload latches may borrow. The
+latch-based register files removed 5,344 of the 5,348 tie cells that the
+floorplan needed before, and took the floorplan from 37,073 cells on a core
+of 1,595,623 um2 to 28,535 cells on 1,316,133 um2.
+
+Gate-level runs: `make gl-test` runs the controller netlist of
+`make synth-controller` in the Verilator harness with the RTL collars and
+macro models. Verilator cannot simulate the library's sequential cell
+models, so the netlist is first rebuilt from the cells' Liberty functions,
+and the clock gate keeps its library model. The test runs production March
+C- on the chip table, once with a stuck-at fault on a 512 x 256 memory and
+once fault-free on a memory behind three bus stages, and checks done, go,
+the results, the registers, the signature and every bus operation against
+the reference model: it passes (154,545 cycles, 65 checks). `make gl-x`
+simulates the same netlist in Icarus with the library's cell models from
+unknown state and checks that the 12 control outputs hold their reset values
+in reset and are known after it: it passes. `GL_NETLIST` selects another
+netlist, such as the routed one.
 
 Verification (`make test`, `make formal`, `make coverage`, `make mutants`):
 
 | Check | Result |
 |---|---|
-| Top-level tests, test and chip tables | all pass |
-| Sequencer bench, model and decoder self-checks | all pass |
-| Formal: CAM queue, order, records (unbounded), CAM reachability (BMC depth 24), exporter framing and progress (unbounded), exporter reachability (BMC depth 36) | 7 of 7 proved |
-| Line, branch and cover-point coverage of `rtl/` | 99.5% lines, 99.0% branches, 57 of 57 cover points; exclusions with reasons in `dv/coverage/exclusions.txt` |
-| Mutants (deliberate test bugs) | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason |
+| Top-level tests, test table and chip table (`make test`), with the CAM and exporter checkers of the formal proofs bound into every simulation | 103 of 103 and 12 of 12 pass, no bound property fired |
+| Sequencer bench, model self-check, diagnosis self-check, macro model check (`make test`) | 31 of 31 pass, 335 and 1,362 checks without a failure, 4 of 4 pass |
+| Analyzer bench (`make bira`) | 28 of 28 pass |
+| Formal (`make formal`): CAM queue, order and records at 16 entries (k-induction, unbounded), CAM reachability (BMC depth 24), exporter framing for widths up to 256 bits and progress for widths up to 64 bits (PDR, unbounded), exporter reachability (BMC depth 36), latch register file against its flop twin at 4 x 8 bits (BMC depth 40, 20 clock cycles) | 8 of 8 proved |
+| Line, branch and cover-point coverage of `rtl/` (`make coverage`) | 99.1% lines, 98.6% branches, 57 of 57 cover points; exclusions with reasons in `dv/coverage/exclusions.txt` |
+| Mutants, deliberate test bugs (`make mutants`) | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason |
+
+CI (`.ci/run`) took about 39 minutes on this machine, measured in two parts
+(lint, elab and test 20 minutes, then formal, coverage and mutants 19
+minutes) while a layout ran beside them.
 
 ## Known issues
 
-- The controller is 31,834 cells against the target of under 30,000
-  (`make synth`, first synthesis). The comparator (5,448 against a guide of
-  3,000 shared with the bus master), the analyzer (5,886 against 4,500 with
-  the repair unit) and the sequencer (4,384 against 3,500) are over their
-  guides. Timing is met with 8 ns of slack, so the second attempt will trade
-  the comparator's second register stage and the duplicated background
-  generators for area.
-- The controller's place and route (`make pnr-controller`) has not finished,
-  and the gate-level run of the synthesized netlist from unknown values in
-  Icarus has not been run. After global route the analyzer's store update
-  (24 logic levels in `cm_mbist_bira_mr`) has only +1.4 ns of slack and needs
-  another stage before it grows. Register files without reset map to flops
-  with a tied reset, which adds about 5,300 tie cells in the layout.
-- Two meeting rules of the interface have no test yet: a configuration write
-  and an ABORT write meeting the start pin edge, and a transfer held across a
-  controller reset by a master outside that reset.
-- The reference model cannot predict retention faults whose decay depends on
-  stalls of the test (a CAM held full by a slow receiver), so retention
-  faults are tested only where the CAM stays below its limit.
+- Three units remain over the cell guides of the architecture after the
+  second area attempt, while the controller as a whole meets its target
+  (`make synth`): the sequencer with 3,713 cells against 3,500, the test bus
+  master and comparator with 6,933 against 3,000 (the comparator now also
+  holds the expected-data generator and the return register), and the
+  analyzer with the repair unit with 4,861 against 4,500.
+- The controller's layout (`make pnr-controller`) has not finished, so the
+  release check of the routed design and the gate-level runs of the routed
+  netlist are not done. The first attempt, on the design before the area
+  work and with the flow's routing layer settings, ended detailed routing's
+  first iteration with 38,905 violations (Metal2 spacing and shorts). The
+  second, on the current design with more global-route capacity taken from
+  Metal2 and Metal3 (`syn/cm_fastroute.tcl`), went from 20,879 violations to
+  7,314 after two iterations and about 7,000 during the third, when it was
+  stopped. The best timing is the global-route figures above.
+- After global route the worst setup path (+1.96 ns at the slow corner, less
+  than a quarter of the period) runs from the CAM's head pointer through the
+  payload store's read multiplexer and its 256-bit address fan-out into the
+  compressor and the exporter's chunk register. It needs a register stage
+  on the payload read before the next layout.
+- Export progress is proved for memories up to 64 bits wide only, because
+  at 256 bits the unbounded proof did not finish in 40 minutes. In
+  simulation, wider memories are held to the bound T(W) of the specification
+  (91 cycles at 256 bits, section 7.5), which is about 2 cycles looser than
+  the design, and the tests' sparse syndromes rarely produce records of raw
+  symbols only, so at 256 bits the bound catches only larger stalls.
 - Mutant M17 (reset value of the CAM's drop flag) is waived as equivalent:
   no operation reaches the CAM in the first cycle after reset. It is not
   proved by eqy, because the equivalence holds only with the comparator in
   front of the CAM.
-- The formal checkers of `dv/formal` are concurrent SVA, but they are not
-  yet bound into the Verilator benches of `make test`, so the simulation
-  twins of the proved properties do not run in CI. Export progress is proved
-  for widths up to 64 bits only; at 256 bits the unbounded proof did not
-  finish in 40 minutes.
+- The gate-level test runs one production scenario on two memories. A
+  planted inversion in the comparator's width logic for widths that those
+  two memories do not use was not caught by it.
+- The test enable of the latch-based register files is tied low until the
+  block has a scan enable, so a logic BIST would see the latches of
+  never-written entries as unknown. With the enable high, every latch
+  follows the register file's write data register.
+- The CAM reserves F = D + 3 entries for reads in flight, one more than can
+  now be in flight, so it is marked full one entry early. This keeps the
+  record sequence that the specification defines.
+- The test plan lists the rules of the specification that have no test in
+  its section on gaps, among them a PAUSE_LEN write meeting the start pin
+  edge and saturation of the diagnosis counters.
 - The dictionary analyzer resolves dense fault-analysis maps only partly
   (two failing IOs of one word share one read mask); this is reported by
   `make ratio` and not a pass criterion.
