@@ -20,10 +20,25 @@ proc section {report title} {
 # =============================================================================
 # Setup and hold at both corners
 # =============================================================================
+# A path into a latch of a register file borrows time and shows zero slack,
+# which would hide the worst flop path, so setup ends at flops, clock gate
+# enables and outputs, and the latches get sections of their own.
+set ends [concat [all_registers -edge_triggered -data_pins] [all_outputs]]
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell ref_name] eq "sg13g2_lgcp_1"} {
+    lappend ends [get_pins [get_full_name $cell]/GATE]
+  }
+}
+set latch_pins [all_registers -level_sensitive -data_pins]
+
 foreach scene {slow fast} {
-  foreach delay {max min} {
-    section $report "$delay $scene"
-    report_checks -path_delay $delay -scenes $scene -digits 3 >> $report
+  section $report "max $scene"
+  report_checks -path_delay max -scenes $scene -to $ends -digits 3 >> $report
+  section $report "min $scene"
+  report_checks -path_delay min -scenes $scene -digits 3 >> $report
+  section $report "latches $scene"
+  if {[llength $latch_pins] > 0} {
+    report_checks -path_delay max -scenes $scene -to $latch_pins -digits 3 >> $report
   }
 }
 

@@ -201,6 +201,11 @@ def report_layout(block, reports, logs):
                 raise ReportError(f"no {check} path was timed at the {scene} corner")
             print(f"  {f'Worst {check} slack, {scene}':<28} {text(slack)}")
             failed |= slack < 0.0
+    for scene in ["slow", "fast"]:
+        left = slack_of(sections, f"latches {scene}")
+        if left is not None:
+            print(f"  {f'Latch borrow left, {scene}':<28} {text(left)}")
+            failed |= left < 0.0
     print(f"  {'Unrouted nets':<28} {unrouted}")
     print(f"  {'Router DRC violations':<28} {drc}")
     return failed or unrouted > 0 or drc > 0

@@ -144,27 +144,29 @@ architecture:
 | Compressor and exporter | 1,124 | 2,300 | +8.57 ns |
 | Analyzer with queue, and repair unit | 4,861 | 4,500 | +10.46 ns |
 
-Layout (`make pnr-<block>`, OpenROAD flow, slow and fast corners):
+Layout (`make pnr-<block>`, OpenROAD flow, slow and fast corners, setup
+slack to flops, clock gate enables and outputs):
 
 | Block | Cells | Core area | Setup slack slow / fast | Hold slack slow / fast | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|
-| Collar at W = 256 | 2,760 | 228,386 um2 | +2.34 / +4.69 ns | +0.49 / +0.20 ns | 0 | 0 |
+| Controller | 32,852 | 1,316,130 um2 (52.2%) | +3.14 / +9.65 ns | +0.41 / +0.17 ns | 0 | 0 |
+| Collar at W = 256 | 2,760 | 228,386 um2 (12.0%) | +2.34 / +4.69 ns | +0.49 / +0.20 ns | 0 | 0 |
 | Bus stage with request stage | | | +9.8 ns (slow) | +0.33 ns (fast) | 0 | 0 |
-| Controller | not finished | | | | | |
 
-The collar's die is set by its 1,900 pins, so its utilization is 12%. The
-controller's layout (`make pnr-controller`) did not reach the end of
-detailed routing in two attempts, and is listed under known issues. After
-global route of the current design it has 32,842 cells on a core of
-1,316,133 um2 (52% utilization), setup slack +1.96 ns at the slow corner
-and +9.32 ns at the fast corner, hold slack +0.22 ns (slow) and +0.20 ns
-(fast), and 0.94 ns of the 7.55 ns that the payload latches may borrow. The
-latch-based register files removed 5,344 of the 5,348 tie cells that the
+The layout cell counts include tap cells, clock tree, hold and placement
+buffers. The collar's die is set by its 1,900 pins. The controller's paths
+into the payload latches borrow 0.88 ns of the 7.56 ns allowed at the slow
+corner. Its global route sees less capacity on Metal2 and Metal3 than the
+flow's default gives (`syn/cm_fastroute.tcl`): with the default, a first
+attempt on the previous design still had 38,905 router violations after the
+first iteration, and with the new setting the router reached zero after six.
+The latch-based register files removed 5,344 of the 5,348 tie cells that the
 floorplan needed before, and took the floorplan from 37,073 cells on a core
-of 1,595,623 um2 to 28,535 cells on 1,316,133 um2.
+of 1,595,623 um2 to 28,535 cells on 1,316,133 um2. The bus stage's figures
+are from its last layout, of the same RTL.
 
-Gate-level runs: `make gl-test` runs the controller netlist of
-`make synth-controller` in the Verilator harness with the RTL collars and
+Gate-level runs: `make gl-test` runs the synthesized controller netlist
+(as `make synth-controller` writes it) in the Verilator harness with the RTL collars and
 macro models. Verilator cannot simulate the library's sequential cell
 models, so the netlist is first rebuilt from the cells' Liberty functions,
 and the clock gate keeps its library model. The test runs production March
@@ -175,7 +177,8 @@ the reference model: it passes (154,545 cycles, 65 checks). `make gl-x`
 simulates the same netlist in Icarus with the library's cell models from
 unknown state and checks that the 12 control outputs hold their reset values
 in reset and are known after it: it passes. `GL_NETLIST` selects another
-netlist, such as the routed one.
+netlist. Both runs also pass on the routed netlist of `make pnr-controller`
+(`6_final.v`), with the same cycle and check counts.
 
 Verification (`make test`, `make formal`, `make coverage`, `make mutants`):
 
@@ -188,9 +191,8 @@ Verification (`make test`, `make formal`, `make coverage`, `make mutants`):
 | Line, branch and cover-point coverage of `rtl/` (`make coverage`) | 99.1% lines, 98.6% branches, 57 of 57 cover points; exclusions with reasons in `dv/coverage/exclusions.txt` |
 | Mutants, deliberate test bugs (`make mutants`) | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason |
 
-CI (`.ci/run`) took about 39 minutes on this machine, measured in two parts
-(lint, elab and test 20 minutes, then formal, coverage and mutants 19
-minutes) while a layout ran beside them.
+CI (`.ci/run`) took 25 minutes on a clean clone on this machine, with a
+controller layout running beside it.
 
 ## Known issues
 
@@ -200,20 +202,12 @@ minutes) while a layout ran beside them.
   master and comparator with 6,933 against 3,000 (the comparator now also
   holds the expected-data generator and the return register), and the
   analyzer with the repair unit with 4,861 against 4,500.
-- The controller's layout (`make pnr-controller`) has not finished, so the
-  release check of the routed design and the gate-level runs of the routed
-  netlist are not done. The first attempt, on the design before the area
-  work and with the flow's routing layer settings, ended detailed routing's
-  first iteration with 38,905 violations (Metal2 spacing and shorts). The
-  second, on the current design with more global-route capacity taken from
-  Metal2 and Metal3 (`syn/cm_fastroute.tcl`), went from 20,879 violations to
-  7,314 after two iterations and about 7,000 during the third, when it was
-  stopped. The best timing is the global-route figures above.
-- After global route the worst setup path (+1.96 ns at the slow corner, less
-  than a quarter of the period) runs from the CAM's head pointer through the
-  payload store's read multiplexer and its 256-bit address fan-out into the
-  compressor and the exporter's chunk register. It needs a register stage
-  on the payload read before the next layout.
+- The worst setup path of the routed controller (+3.14 ns at the slow
+  corner, less than a quarter of the period) runs from the CAM's head
+  pointer through the payload store's read multiplexer and its 256-bit
+  address fan-out into the compressor and the exporter's chunk register. A
+  register stage on the payload read would give it the same margin as the
+  other paths.
 - Export progress is proved for memories up to 64 bits wide only, because
   at 256 bits the unbounded proof did not finish in 40 minutes. In
   simulation, wider memories are held to the bound T(W) of the specification
