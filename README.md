@@ -151,7 +151,7 @@ slack to flops, clock gate enables and outputs):
 |---|---|---|---|---|---|---|
 | Controller | 32,852 | 1,316,130 um2 (52.2%) | +3.14 / +9.65 ns | +0.41 / +0.17 ns | 0 | 0 |
 | Collar at W = 256 | 2,760 | 228,386 um2 (12.0%) | +2.34 / +4.69 ns | +0.49 / +0.20 ns | 0 | 0 |
-| Bus stage with request stage | | | +9.8 ns (slow) | +0.33 ns (fast) | 0 | 0 |
+| Bus stage with request stage | 1,760 | 127,745 um2 (28.9%) | +9.76 / +10.43 ns | +0.83 / +0.33 ns | 0 | 0 |
 
 The layout cell counts include tap cells, clock tree, hold and placement
 buffers. The collar's die is set by its 1,900 pins. The controller's paths
@@ -162,8 +162,7 @@ attempt on the previous design still had 38,905 router violations after the
 first iteration, and with the new setting the router reached zero after six.
 The latch-based register files removed 5,344 of the 5,348 tie cells that the
 floorplan needed before, and took the floorplan from 37,073 cells on a core
-of 1,595,623 um2 to 28,535 cells on 1,316,133 um2. The bus stage's figures
-are from its last layout, of the same RTL.
+of 1,595,623 um2 to 28,535 cells on 1,316,133 um2.
 
 Gate-level runs: `make gl-test` runs the synthesized controller netlist
 (as `make synth-controller` writes it) in the Verilator harness with the RTL collars and
