@@ -48,6 +48,21 @@ inline uint32_t ctrl_bits(const ref::RunCfg& c) {
          (c.repair_en ? reg::CTRL_REPAIR_EN : 0u) | (c.spare_en ? reg::CTRL_SPARE_EN : 0u);
 }
 
+// Cycles that the test passes of the enabled memories may take, four times
+// their operations, pauses and element turnarounds, before any export stall
+inline uint64_t pass_cycle_allowance(const Harness& h, const ref::Algorithm& a,
+                                     const ref::RunCfg& cfg) {
+  uint64_t n = 0;
+  for (unsigned id : h.present()) {
+    if (!((cfg.mem_en >> id) & 1u)) continue;
+    const MemCfg& c = h.mem(id);
+    n += 4ull * c.backgrounds() *
+         (uint64_t(a.ops_per_address()) * c.words() + a.pause_elements() * cfg.pause_len +
+          8ull * a.elements.size() + 64);
+  }
+  return n;
+}
+
 // =============================================================================
 // Model run
 // =============================================================================

@@ -107,15 +107,7 @@ DiagRun prepare(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& fa
 }
 
 uint64_t run_limit(const Harness& h, const DiagRun& r) {
-  const rm::Algorithm& a = r.exp.algorithm;
-  uint64_t n = 8000;
-  for (unsigned id : h.present()) {
-    if (!((r.cfg.mem_en >> id) & 1u)) continue;
-    const MemCfg& c = h.mem(id);
-    n += 4ull * c.backgrounds() *
-         (uint64_t(a.ops_per_address()) * c.words() + a.pause_elements() * r.cfg.pause_len +
-          8ull * a.elements.size() + 64);
-  }
+  const uint64_t n = 8000 + pass_cycle_allowance(h, r.exp.algorithm, r.cfg);
   const unsigned pct = std::max(1u, r.ready_pct);
   return n + r.stream.size() * (200ull / pct + 4) * 2;
 }

@@ -191,15 +191,7 @@ RetRun arm(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& faults,
 }
 
 uint64_t run_bound(const Harness& h, const RetRun& r) {
-  const rm::Algorithm& a = r.untimed.algorithm;
-  uint64_t n = 20000;
-  for (unsigned id : h.present()) {
-    if (!((r.cfg.mem_en >> id) & 1u)) continue;
-    const MemCfg& c = h.mem(id);
-    n += 4ull * c.backgrounds() *
-         (uint64_t(a.ops_per_address()) * c.words() + a.pause_elements() * r.cfg.pause_len +
-          8ull * a.elements.size() + 64);
-  }
+  const uint64_t n = 20000 + pass_cycle_allowance(h, r.untimed.algorithm, r.cfg);
   // Stream estimate from the own schedule, with room for the decays
   uint64_t nibbles = 0;
   for (const MemoryPrediction& p : predict_run(h.table(), r.untimed, r.cfg.analysis_mode))
