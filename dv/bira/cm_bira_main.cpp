@@ -552,17 +552,8 @@ MapResult run_map(Bench& b, const FaultMap& map, const MapOpts& o) {
 // Directed maps
 // =============================================================================
 static Shape directed_shape(bool permuted) {
-  Shape sh;
-  sh.name      = permuted ? "64x4x32 permuted" : "64x4x32";
-  sh.addr_bits = 8;
-  sh.col_bits  = 2;
-  sh.width     = 32;
-  sh.latency   = 3;
-  sh.stages    = 0;
-  sh.row_swap  = permuted;
-  sh.row_xor   = permuted ? 0x09 : 0;
-  sh.col_xor   = permuted ? 3 : 0;
-  return sh;
+  return make_shape(permuted ? "64x4x32 permuted" : "64x4x32", 8, 2, 32, 3, 0, permuted,
+                    permuted ? 0x09 : 0, permuted ? 3 : 0);
 }
 
 class Builder {
@@ -803,38 +794,25 @@ static std::vector<Test> directed_tests() {
     return errs.empty();
   }});
 
-  t.push_back({"signature_ready_first", [=](Bench& b, std::string& d) {
-    FaultMap m = Builder(perm, "three isolated stuck cells").at(3, 0, 5).at(10, 1, 17).at(20, 2, 29).map();
-    MapOpts o;
-    o.sig    = SigMode::READY_FIRST;
-    o.mem_id = 31;
-    return directed(b, m, true, o, d);
-  }});
-
-  t.push_back({"signature_ready_late", [=](Bench& b, std::string& d) {
-    FaultMap m = Builder(perm, "three isolated stuck cells").at(3, 0, 5).at(10, 1, 17).at(20, 2, 29).map();
-    MapOpts o;
-    o.sig         = SigMode::DELAYED;
-    o.ready_delay = 20;
-    o.mem_id      = 17;
-    return directed(b, m, true, o, d);
-  }});
-
-  t.push_back({"signature_abort", [=](Bench& b, std::string& d) {
-    FaultMap m = Builder(perm, "three isolated stuck cells").at(3, 0, 5).at(10, 1, 17).at(20, 2, 29).map();
-    MapOpts o;
-    o.sig         = SigMode::ABORT;
-    o.abort_after = 4;
-    return directed(b, m, true, o, d);
-  }});
-
-  t.push_back({"signature_verify_failed", [=](Bench& b, std::string& d) {
-    FaultMap m = Builder(perm, "three isolated stuck cells").at(3, 0, 5).at(10, 1, 17).at(20, 2, 29).map();
-    MapOpts o;
-    o.verify_fails = true;
-    o.ready_delay  = 5;
-    return directed(b, m, true, o, d);
-  }});
+  // Three isolated stuck cells under each way of taking the signature
+  const auto signature_test = [&](const char* name, SigMode sig, unsigned ready_delay,
+                                  unsigned abort_after, bool verify_fails, unsigned mem_id) {
+    t.push_back({name, [=](Bench& b, std::string& d) {
+      FaultMap m = Builder(perm, "three isolated stuck cells").at(3, 0, 5).at(10, 1, 17).at(20, 2, 29).map();
+      MapOpts o;
+      o.sig          = sig;
+      o.ready_delay  = ready_delay;
+      o.abort_after  = abort_after;
+      o.verify_fails = verify_fails;
+      o.mem_id       = mem_id;
+      return directed(b, m, true, o, d);
+    }});
+  };
+  //             name                       signature             delay abort  verify memory
+  signature_test("signature_ready_first",   SigMode::READY_FIRST,  2,    2,     false, 31);
+  signature_test("signature_ready_late",    SigMode::DELAYED,      20,   2,     false, 17);
+  signature_test("signature_abort",         SigMode::ABORT,        2,    4,     false, 3);
+  signature_test("signature_verify_failed", SigMode::DELAYED,      5,    2,     true,  3);
 
   t.push_back({"signature_unrepairable", [=](Bench& b, std::string& d) {
     Builder bl(perm, "IOs 4, 9 and 17 fail on five rows each");

@@ -533,8 +533,8 @@ Summary make_summary(const FailRead& read, const Shape& shape) {
 // =============================================================================
 // Random maps
 // =============================================================================
-static Shape make_shape(const char* name, unsigned a, unsigned c, unsigned w, unsigned l,
-                        unsigned s, bool swap, uint32_t row_xor, uint32_t col_xor) {
+Shape make_shape(const char* name, unsigned a, unsigned c, unsigned w, unsigned l, unsigned s,
+                 bool swap, uint32_t row_xor, uint32_t col_xor) {
   Shape sh;
   sh.name      = name;
   sh.addr_bits = a;

@@ -35,6 +35,9 @@ struct Shape {
   uint32_t phys_mux(uint32_t lcol) const { return (lcol ^ col_xor) & (muxes() - 1); }
 };
 
+Shape make_shape(const char* name, unsigned a, unsigned c, unsigned w, unsigned l, unsigned s,
+                 bool swap, uint32_t row_xor, uint32_t col_xor);
+
 // =============================================================================
 // Fault map
 // =============================================================================

@@ -9,17 +9,8 @@ namespace bira {
 
 RefResult reference_analysis(const FaultMap& map, const std::vector<FailRead>& reads) {
   const Shape& sh = map.shape;
-  cm::MemCfg c;
-  c.present   = true;
-  c.addr_bits = sh.addr_bits;
-  c.col_bits  = sh.col_bits;
-  c.width     = sh.width;
-  c.latency   = sh.latency;
-  c.stages    = sh.stages;
-  c.row_swap  = sh.row_swap;
-  c.row_xor   = sh.row_xor;
-  c.col_xor   = sh.col_xor;
-  c.name      = sh.name;
+  const cm::MemCfg c = cm::mem_entry(sh.addr_bits, sh.col_bits, sh.width, sh.latency, sh.stages,
+                                     sh.row_swap, sh.row_xor, sh.col_xor, sh.name.c_str());
 
   std::vector<cm::ref::FailRead> fails;
   for (const FailRead& r : reads) {

@@ -26,16 +26,7 @@ bool expect(bool cond, const std::string& what) {
 }
 
 MemCfg shape(unsigned a, unsigned c, unsigned w, bool swap, uint32_t rx, uint32_t cx) {
-  MemCfg m;
-  m.present   = true;
-  m.addr_bits = a;
-  m.col_bits  = c;
-  m.width     = w;
-  m.latency   = 1;
-  m.row_swap  = swap;
-  m.row_xor   = rx;
-  m.col_xor   = cx;
-  return m;
+  return mem_entry(a, c, w, 1, 0, swap, rx, cx);
 }
 
 Word ones(unsigned w) { return mask_word(w); }

@@ -9,6 +9,7 @@
 
 #include "Vcm_tb_top.h"
 #include "cm_diag_model.h"
+#include "cm_diag_run.h"
 #include "cm_dictionary.h"
 #include "cm_harness.h"
 #include "cm_ref_model.h"
@@ -23,71 +24,14 @@ namespace rm = cm::ref;
 namespace {
 
 // =============================================================================
-// Stream capture
-// =============================================================================
-struct Capture {
-  std::vector<Nibble> nibbles;
-  StreamMonitor       monitor;
-  unsigned            group_nibbles = 0;   // nibbles of the group in flight
-  bool                in_group      = false;
-  uint64_t            valid_cycles  = 0;
-  uint64_t            last_transfer = 0;
-};
-
-void install_capture(Harness& h, Capture* cap) {
-  h.on_sample = [cap](Harness& x) {
-    Vcm_tb_top* t = x.top();
-    const bool valid = t->exp_valid_o;
-    const bool ready = t->exp_ready_i;
-    cap->monitor.sample(valid, ready, t->exp_data_o, t->exp_first_o, t->exp_last_o);
-    if (valid) ++cap->valid_cycles;
-    if (!(valid && ready)) return;
-    const Nibble n{uint8_t(t->exp_data_o & 0xfu), bool(t->exp_first_o), bool(t->exp_last_o)};
-    cap->nibbles.push_back(n);
-    cap->last_transfer = x.now();
-    if (n.first) cap->group_nibbles = 0;
-    ++cap->group_nibbles;
-    cap->in_group = !n.last;
-  };
-}
-
-// =============================================================================
 // Runs
 // =============================================================================
-struct DiagRun {
-  rm::RunCfg                    cfg;
-  std::vector<Inject>           faults;
-  rm::RunOutcome                exp;
-  std::vector<MemoryPrediction> pred;
-  std::vector<Group>            groups;     // predicted, every memory in test order
-  std::vector<Nibble>           stream;     // predicted nibbles
-  uint64_t                      records  = 0;
-  uint64_t                      partials = 0;
-  unsigned                      ready_pct = 100;
-
-  // Design
+struct DiagRun : StreamRun {
+  unsigned ready_pct    = 100;
   size_t   first_nibble = 0;   // index of the run's first nibble in the capture
-  uint64_t start = 0;
-  uint64_t end   = 0;
-  uint32_t status = 0, result0 = 0, result1 = 0;
-  uint32_t fail_cnt = 0, rec_cnt = 0, part_cnt = 0, grp_cnt = 0;
 };
 
 RunSeed run_seed{6151, 3571, 92821};
-
-rm::RunCfg analysis_cfg(uint32_t mask, const rm::Algorithm* alg = nullptr, uint32_t pause = 200) {
-  rm::RunCfg c;
-  c.analysis_mode = true;
-  c.repair_en     = false;
-  c.spare_en      = false;
-  c.mem_en        = mask;
-  c.pause_len     = pause;
-  if (alg) {
-    c.use_store = true;
-    c.ucode     = rm::encode_program(*alg);
-  }
-  return c;
-}
 
 // Fresh macros on both sides, faults, the model and the predicted stream
 DiagRun prepare(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& faults) {
@@ -95,14 +39,7 @@ DiagRun prepare(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& fa
   r.cfg    = cfg;
   r.faults = faults;
   model_run(h, cfg, faults, run_seed, r.exp);
-  r.pred = predict_run(h.table(), r.exp, cfg.analysis_mode);
-  for (const MemoryPrediction& p : r.pred) {
-    h.check(p.error.empty(), "model CAM events of memory %u: %s", p.mem, p.error.c_str());
-    r.groups.insert(r.groups.end(), p.groups.begin(), p.groups.end());
-    r.records += p.records;
-    r.partials += p.partials;
-  }
-  r.stream = encode_stream(h.table(), r.groups);
+  predict_stream(h, r);
   return r;
 }
 
@@ -126,118 +63,15 @@ void launch(Harness& h, DiagRun& r, Capture& cap, unsigned ready_pct = 0) {
 void finish(Harness& h, DiagRun& r, Capture& cap) {
   r.end = h.wait_run_end(run_limit(h, r));
   h.check(r.end != 0, "run ended");
-  const size_t before = cap.nibbles.size();
-  for (unsigned i = 0; i < 40; ++i) {
-    if (h.top()->exp_valid_o) {
-      h.error("export valid %u cycles after done", i);
-      break;
-    }
-    h.cycle();
-  }
-  h.check(cap.nibbles.size() == before, "no transfer after done");
-  r.status   = h.rd(reg::STATUS);
-  r.result0  = h.rd(reg::RESULT0);
-  r.result1  = h.rd(reg::RESULT1);
-  r.fail_cnt = h.rd(reg::FAIL_CNT);
-  r.rec_cnt  = h.rd(reg::REC_CNT);
-  r.part_cnt = h.rd(reg::PART_CNT);
-  r.grp_cnt  = h.rd(reg::GRP_CNT);
+  check_quiet_after_done(h, cap);
+  read_run_regs(h, r);
 }
 
 // =============================================================================
 // Comparisons
 // =============================================================================
-std::string group_header(const Group& g) {
-  char buf[96];
-  std::snprintf(buf, sizeof buf, "memory %u pass %u element %u reads %u", g.mem, g.pass, g.elem,
-                g.reads);
-  return buf;
-}
-
-// Decoded groups against the predicted ones, record by record
-bool compare_groups(Harness& h, const std::vector<Group>& seen, const std::vector<Group>& expect,
-                    size_t expect_from, size_t expect_count, const char* what) {
-  bool ok = h.check(seen.size() == expect_count, "%s: %zu groups decoded, model %zu", what,
-                    seen.size(), expect_count);
-  unsigned reported = 0;
-  for (size_t i = 0; i < std::min(seen.size(), expect_count); ++i) {
-    const Group& a = seen[i];
-    const Group& b = expect[expect_from + i];
-    if (a.mem != b.mem || a.pass != b.pass || a.elem != b.elem || a.reads != b.reads) {
-      ok = false;
-      if (reported++ < 4)
-        h.error("%s: group %zu is %s, model %s", what, i, group_header(a).c_str(),
-                group_header(b).c_str());
-      continue;
-    }
-    const MemCfg& c = h.mem(b.mem);
-    if (a.records.size() != b.records.size()) {
-      ok = false;
-      if (reported++ < 4)
-        h.error("%s: group %zu (%s) has %zu records, model %zu", what, i, group_header(b).c_str(),
-                a.records.size(), b.records.size());
-    }
-    for (size_t k = 0; k < std::min(a.records.size(), b.records.size()); ++k) {
-      if (a.records[k].same_content(b.records[k])) continue;
-      ok = false;
-      if (reported++ < 4)
-        h.error("%s: group %zu (%s) record %zu: %s, model %s", what, i, group_header(b).c_str(), k,
-                record_text(c, a.records[k]).c_str(), record_text(c, b.records[k]).c_str());
-    }
-  }
-  if (reported > 4) h.error("%s: %u group or record mismatches in all", what, reported);
-  return ok;
-}
-
-std::string nibble_text(const std::vector<Nibble>& v, size_t from, size_t to) {
-  std::string s;
-  for (size_t i = from; i < to && i < v.size(); ++i) {
-    if (v[i].first && i != from) s += ' ';
-    s += "0123456789abcdef"[v[i].data & 0xf];
-    if (v[i].last) s += '|';
-  }
-  return s;
-}
-
-bool compare_nibbles(Harness& h, const std::vector<Nibble>& seen, size_t from,
-                     const std::vector<Nibble>& expect) {
-  const size_t n = seen.size() - from;
-  h.check(n == expect.size(), "%zu nibbles on the stream, model %zu", n, expect.size());
-  for (size_t i = 0; i < std::min(n, expect.size()); ++i) {
-    const Nibble& a = seen[from + i];
-    const Nibble& b = expect[i];
-    if (a.data == b.data && a.first == b.first && a.last == b.last) continue;
-    size_t g = i;
-    while (g > 0 && !expect[g].first) --g;
-    h.error("nibble %zu: 0x%x first %d last %d, model 0x%x first %d last %d", i, a.data,
-            int(a.first), int(a.last), b.data, int(b.first), int(b.last));
-    h.note("group from nibble %zu, bit 0 of each nibble first in time:", g);
-    h.note("  seen  %s", nibble_text(seen, from + g, from + i + 24).c_str());
-    h.note("  model %s", nibble_text(expect, g, i + 24).c_str());
-    return false;
-  }
-  return h.check(n == expect.size(), "every nibble as the model encodes it");
-}
-
-void check_invariants_all(Harness& h, const DiagRun& r, const std::vector<Group>& seen) {
-  for (unsigned m = 0; m < kNumMems; ++m) {
-    if (!r.exp.mems[m].tested) continue;
-    const std::vector<std::string> bad =
-        check_invariants(h.mem(m), m, r.exp.mems[m].fails, seen);
-    for (const std::string& s : bad) h.error("invariant: %s", s.c_str());
-    h.check(bad.empty(), "memory %u: every failing read in exactly one record, syndromes exact", m);
-  }
-}
-
-void check_counters(Harness& h, const DiagRun& r, uint64_t groups) {
-  h.expect_eq(r.fail_cnt, r.exp.fail_cnt, "FAIL_CNT");
-  h.expect_eq(r.rec_cnt, r.records, "REC_CNT");
-  h.expect_eq(r.part_cnt, r.partials, "PART_CNT");
-  h.expect_eq(r.grp_cnt, groups, "GRP_CNT");
-}
-
-void check_monitor(Harness& h, const Capture& cap) {
-  for (const std::string& e : cap.monitor.errors()) h.error("export handshake: %s", e.c_str());
+void decode_from(StreamDecoder& dec, const Capture& cap, size_t from) {
+  for (size_t i = from; i < cap.nibbles.size(); ++i) dec.push(cap.nibbles[i]);
 }
 
 // Everything of a run that ended normally; the decoder keeps its state
@@ -245,10 +79,7 @@ void check_monitor(Harness& h, const Capture& cap) {
 bool compare_run(Harness& h, DiagRun& r, Capture& cap, StreamDecoder& dec,
                  unsigned expect_dropped = 0) {
   const unsigned before = h.errors();
-  h.check((r.status & reg::ST_DONE) && !(r.status & reg::ST_BUSY) && !(r.status & reg::ST_ABORTED),
-          "STATUS 0x%08x: done, not busy, not aborted", r.status);
-  h.expect_eq(r.result0, r.exp.result_reg(0), "RESULT0");
-  h.expect_eq(r.result1, r.exp.result_reg(1), "RESULT1");
+  check_ended(h, r);
   check_counters(h, r, r.groups.size());
   check_monitor(h, cap);
 
@@ -256,7 +87,7 @@ bool compare_run(Harness& h, DiagRun& r, Capture& cap, StreamDecoder& dec,
   const unsigned drop_before  = dec.dropped_groups();
   const unsigned stray_before = dec.stray_nibbles();
   const size_t err_before     = dec.errors().size();
-  for (size_t i = r.first_nibble; i < cap.nibbles.size(); ++i) dec.push(cap.nibbles[i]);
+  decode_from(dec, cap, r.first_nibble);
   for (size_t i = err_before; i < dec.errors().size(); ++i)
     h.error("decoder: %s", dec.errors()[i].c_str());
   h.check(dec.stray_nibbles() == stray_before, "no nibble outside a group");
@@ -266,7 +97,9 @@ bool compare_run(Harness& h, DiagRun& r, Capture& cap, StreamDecoder& dec,
 
   const std::vector<Group> seen(dec.groups().begin() + long(groups_before), dec.groups().end());
   compare_groups(h, seen, r.groups, 0, r.groups.size(), "stream");
-  compare_nibbles(h, cap.nibbles, r.first_nibble, r.stream);
+  if (compare_nibbles(h, cap.nibbles, r.first_nibble, r.stream))
+    h.check(cap.nibbles.size() - r.first_nibble == r.stream.size(),
+            "every nibble as the model encodes it");
   check_invariants_all(h, r, seen);
   h.note("%zu groups, %llu records, %llu partial, %zu nibbles, ready %u%%, %llu stall cycles",
          r.groups.size(), (unsigned long long)r.records, (unsigned long long)r.partials,
@@ -297,6 +130,14 @@ void check_fault_map(Harness& h, const DiagRun& r, const std::vector<Group>& see
           res.extra, res.unknown);
 }
 
+// Launch, finish and compare a run on the decoder of the runs before it
+void next_run(Harness& h, DiagRun r, Capture& cap, StreamDecoder& dec, unsigned expect_dropped) {
+  launch(h, r, cap);
+  finish(h, r, cap);
+  h.on_sample = nullptr;
+  compare_run(h, r, cap, dec, expect_dropped);
+}
+
 // Prepare, run and compare one run on a fresh decoder
 DiagRun full_run(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& faults,
                  bool fault_map_check = false, unsigned ready_pct = 0) {
@@ -318,8 +159,6 @@ DiagRun full_run(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& f
 // =============================================================================
 // Faults
 // =============================================================================
-CellRef at(const MemCfg& c, uint32_t laddr, unsigned io) { return cell_of(c, laddr, io); }
-
 // One fault of each dictionary type, on separate words well apart; couplings
 // alternate the aggressor between a lower word, a higher word and the same word.
 // Retention victims stay out of these maps, which are predicted before the
@@ -373,13 +212,6 @@ std::vector<Inject> dictionary_faults(Harness& h, unsigned mem) {
     addr += step;
   }
   return v;
-}
-
-rm::Element element(bool down, std::vector<rm::MarchOp> ops) {
-  rm::Element e;
-  e.down = down;
-  e.ops  = std::move(ops);
-  return e;
 }
 
 const rm::MarchOp kR0{false, 0};
@@ -668,6 +500,15 @@ std::vector<Inject> busy_faults(Harness& h, unsigned mem, unsigned n) {
   return f;
 }
 
+// Cycle of done within the given cycles, 0 when it stays low
+static uint64_t wait_done(Harness& h, unsigned cycles) {
+  for (unsigned i = 0; i <= cycles; ++i) {
+    if (h.done_pin()) return h.now();
+    h.cycle();
+  }
+  return 0;
+}
+
 // Runs until a group is in flight with at least three nibbles sent
 bool reach_mid_group(Harness& h, const DiagRun& r, Capture& cap) {
   const uint64_t limit = h.now() + run_limit(h, r);
@@ -678,6 +519,14 @@ bool reach_mid_group(Harness& h, const DiagRun& r, Capture& cap) {
   return false;
 }
 
+// A fault-rich run on one memory, followed until a group is in flight
+static bool run_to_mid_group(Harness& h, DiagRun& r, Capture& cap, unsigned mem,
+                             const rm::Algorithm* alg) {
+  r = prepare(h, analysis_cfg(1u << mem, alg), busy_faults(h, mem, 30));
+  launch(h, r, cap);
+  return h.check(reach_mid_group(h, r, cap), "run reaches a group in flight");
+}
+
 // Controller reset with a group in flight, then a new run: the receiver drops
 // the cut group and loses none of the new run
 CM_TEST(diag_reset_during_export, kTestTable, 8'000'000) {
@@ -686,10 +535,8 @@ CM_TEST(diag_reset_during_export, kTestTable, 8'000'000) {
     const unsigned mem = round ? 6u : 2u;
     Capture cap;
     StreamDecoder dec(h.table());
-
-    DiagRun a = prepare(h, analysis_cfg(1u << mem, round ? &fa : nullptr), busy_faults(h, mem, 30));
-    launch(h, a, cap);
-    if (!h.check(reach_mid_group(h, a, cap), "run reaches a group in flight")) return;
+    DiagRun a;
+    if (!run_to_mid_group(h, a, cap, mem, round ? &fa : nullptr)) return;
     // A reset input falling in the clock-high phase still lets the current
     // cycle transfer, so the cut is counted once the reset is in
     cap.monitor.allow_cut();
@@ -703,19 +550,15 @@ CM_TEST(diag_reset_during_export, kTestTable, 8'000'000) {
     h.check(cut_after > 0, "the reset cut a group after %u nibbles", cut_after);
 
     // Groups completed before the reset are the model's first groups
-    for (size_t i = a.first_nibble; i < cap.nibbles.size(); ++i) dec.push(cap.nibbles[i]);
+    decode_from(dec, cap, a.first_nibble);
     h.check(dec.in_group() == (cut_after > 0) && dec.pending_nibbles() == cut_after,
             "decoder holds the %u nibbles of the cut group", cut_after);
     compare_groups(h, dec.groups(), a.groups, 0, dec.groups().size(), "before the reset");
     h.cycle(50);
     h.check(cap.nibbles.size() == at_reset, "no transfer between the reset and the new run");
 
-    DiagRun b = prepare(h, analysis_cfg((1u << mem) | (1u << 0), round ? nullptr : &fa),
-                        busy_faults(h, mem, 12));
-    launch(h, b, cap);
-    finish(h, b, cap);
-    h.on_sample = nullptr;
-    compare_run(h, b, cap, dec, cut_after > 0 ? 1 : 0);
+    const rm::RunCfg next = analysis_cfg((1u << mem) | (1u << 0), round ? nullptr : &fa);
+    next_run(h, prepare(h, next, busy_faults(h, mem, 12)), cap, dec, cut_after > 0 ? 1 : 0);
   }
 }
 
@@ -727,10 +570,8 @@ CM_TEST(diag_abort_ready_low_mid_group, kTestTable, 8'000'000) {
     const unsigned mem = round ? 19u : 11u;
     Capture cap;
     StreamDecoder dec(h.table());
-
-    DiagRun a = prepare(h, analysis_cfg(1u << mem, round ? &fa : nullptr), busy_faults(h, mem, 30));
-    launch(h, a, cap);
-    if (!h.check(reach_mid_group(h, a, cap), "run reaches a group in flight")) return;
+    DiagRun a;
+    if (!run_to_mid_group(h, a, cap, mem, round ? &fa : nullptr)) return;
     h.sink_ready(100, 0);
     h.cycle(4 + h.rng().below(8));
     h.check(h.top()->exp_valid_o, "valid held while ready is low");
@@ -738,11 +579,7 @@ CM_TEST(diag_abort_ready_low_mid_group, kTestTable, 8'000'000) {
     cap.monitor.allow_cut();
     const ApbResult w = h.apb_write(reg::CMD, reg::CMD_ABORT);
     h.check(!w.err, "ABORT write accepted");
-    uint64_t done_at = 0;
-    for (unsigned i = 0; i <= 24 && !done_at; ++i) {
-      if (h.done_pin()) done_at = h.now();
-      else h.cycle();
-    }
+    const uint64_t done_at = wait_done(h, 24);
     h.check(done_at && done_at - w.end_cycle <= 24, "done %llu cycles after the abort write",
             (unsigned long long)(done_at ? done_at - w.end_cycle : 0));
     h.check(!h.top()->exp_valid_o, "export valid low once the run is aborted");
@@ -755,15 +592,12 @@ CM_TEST(diag_abort_ready_low_mid_group, kTestTable, 8'000'000) {
     h.check(cap.nibbles.size() == held, "nothing exported after the abort");
     h.check(cap.monitor.cuts() >= 1, "the group in flight was cut");
 
-    for (size_t i = a.first_nibble; i < cap.nibbles.size(); ++i) dec.push(cap.nibbles[i]);
+    decode_from(dec, cap, a.first_nibble);
     h.check(dec.in_group(), "the cut group has no last nibble");
     compare_groups(h, dec.groups(), a.groups, 0, dec.groups().size(), "before the abort");
 
-    DiagRun b = prepare(h, analysis_cfg(1u << mem, round ? nullptr : &fa), busy_faults(h, mem, 12));
-    launch(h, b, cap);
-    finish(h, b, cap);
-    h.on_sample = nullptr;
-    compare_run(h, b, cap, dec, 1);
+    const rm::RunCfg next = analysis_cfg(1u << mem, round ? nullptr : &fa);
+    next_run(h, prepare(h, next, busy_faults(h, mem, 12)), cap, dec, 1);
   }
 }
 
@@ -810,25 +644,17 @@ CM_TEST(diag_abort_failing_read_in_flight, kTestTable, 8'000'000) {
     if (!h.check(posted, "failing read %zu reached the bus", target)) return;
     h.wait_apb(abort_id);
     h.check(!h.apb_result(abort_id).err, "ABORT write accepted");
-    uint64_t done_at = 0;
-    for (unsigned i = 0; i <= 24 && !done_at; ++i) {
-      if (h.done_pin()) done_at = h.now();
-      else h.cycle();
-    }
+    const uint64_t done_at = wait_done(h, 24);
     h.check(done_at != 0, "done within 24 cycles of the abort");
     const size_t held = cap.nibbles.size();
     h.cycle(200);
     h.check(cap.nibbles.size() == held, "nothing exported after the abort");
     h.on_sample = capture;
 
-    for (size_t i = a.first_nibble; i < cap.nibbles.size(); ++i) dec.push(cap.nibbles[i]);
+    decode_from(dec, cap, a.first_nibble);
     compare_groups(h, dec.groups(), a.groups, 0, dec.groups().size(), "before the abort");
 
-    DiagRun b = prepare(h, analysis_cfg(1u << mem), busy_faults(h, mem, 12));
-    launch(h, b, cap);
-    finish(h, b, cap);
-    h.on_sample = nullptr;
-    compare_run(h, b, cap, dec, 1);
+    next_run(h, prepare(h, analysis_cfg(1u << mem), busy_faults(h, mem, 12)), cap, dec, 1);
   }
 }
 

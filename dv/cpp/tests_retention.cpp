@@ -15,6 +15,7 @@
 
 #include "Vcm_tb_top.h"
 #include "cm_diag_model.h"
+#include "cm_diag_run.h"
 #include "cm_harness.h"
 #include "cm_ref_model.h"
 #include "cm_stream.h"
@@ -91,57 +92,26 @@ ReadyPattern random_pattern(Rng& r) {
 // =============================================================================
 // Runs
 // =============================================================================
-struct RetRun {
-  rm::RunCfg                     cfg;
-  std::vector<Inject>            faults;
+// The expected outcome and stream of StreamRun come from the model on the
+// timing observed on the bus
+struct RetRun : StreamRun {
   ReadyPattern                   ready;
   std::array<uint64_t, kNumMems> seeds{};
   std::array<Repair, kNumMems>   func{};   // collar repair registers before the run
 
   // Design
-  std::vector<Nibble>      nibbles;
-  StreamMonitor            monitor;
+  Capture                  capture;
   std::vector<SigTransfer> sigs;
   rm::BusTiming            timing;
-  uint64_t                 start    = 0;
-  uint64_t                 end      = 0;
-  uint32_t                 status   = 0;
-  uint32_t                 result0  = 0;
-  uint32_t                 result1  = 0;
-  uint32_t                 fail_cnt = 0;
-  uint32_t                 rec_cnt  = 0;
-  uint32_t                 part_cnt = 0;
-  uint32_t                 grp_cnt  = 0;
-  uint32_t                 spare    = 0;
+  uint32_t                 spare = 0;
 
-  // Model: own schedule, and the timing observed on the bus
-  rm::RunOutcome                untimed;
-  rm::RunOutcome                exp;
-  std::vector<MemoryPrediction> pred;
-  std::vector<Group>            groups;
-  std::vector<Nibble>           stream;
-  uint64_t                      records     = 0;
-  uint64_t                      partials    = 0;
-  uint64_t                      stall_gaps  = 0;
-  uint64_t                      stall_fails = 0;   // failing reads the own schedule misses
+  // Model on its own schedule
+  rm::RunOutcome untimed;
+  uint64_t       stall_gaps  = 0;
+  uint64_t       stall_fails = 0;   // failing reads the own schedule misses
 };
 
 RunSeed run_seed{1299709, 7919, 611953};
-
-rm::RunCfg analysis_cfg(uint32_t mask, const rm::Algorithm* alg = nullptr,
-                        uint32_t pause = 200) {
-  rm::RunCfg c;
-  c.analysis_mode = true;
-  c.repair_en     = false;
-  c.spare_en      = false;
-  c.mem_en        = mask;
-  c.pause_len     = pause;
-  if (alg) {
-    c.use_store = true;
-    c.ucode     = rm::encode_program(*alg);
-  }
-  return c;
-}
 
 std::vector<std::unique_ptr<MacroModel>> model_macros(Harness& h, const RetRun& r) {
   std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
@@ -205,15 +175,7 @@ void drive(Harness& h, RetRun& r) {
   load_run(h, r.cfg);
   const size_t sigs_before = h.sig_log().size();
   h.sink_ready(100, r.ready.percent_at(0));
-  h.on_sample = [&r](Harness& x) {
-    Vcm_tb_top* t = x.top();
-    const bool valid = t->exp_valid_o;
-    const bool ready = t->exp_ready_i;
-    r.monitor.sample(valid, ready, t->exp_data_o, t->exp_first_o, t->exp_last_o);
-    if (valid && ready)
-      r.nibbles.push_back(
-          Nibble{uint8_t(t->exp_data_o & 0xfu), bool(t->exp_first_o), bool(t->exp_last_o)});
-  };
+  install_capture(h, &r.capture);
   r.start = h.start_measured();
 
   const uint64_t limit = h.now() + run_bound(h, r);
@@ -229,25 +191,11 @@ void drive(Harness& h, RetRun& r) {
   r.end = h.now();
 
   h.sink_ready(100, 100);
-  const size_t before = r.nibbles.size();
-  for (unsigned i = 0; i < 40; ++i) {
-    if (h.top()->exp_valid_o) {
-      h.error("export valid %u cycles after done", i);
-      break;
-    }
-    h.cycle();
-  }
-  h.check(r.nibbles.size() == before, "no transfer after done");
+  check_quiet_after_done(h, r.capture);
   h.on_sample = nullptr;
 
-  r.status   = h.rd(reg::STATUS);
-  r.result0  = h.rd(reg::RESULT0);
-  r.result1  = h.rd(reg::RESULT1);
-  r.fail_cnt = h.rd(reg::FAIL_CNT);
-  r.rec_cnt  = h.rd(reg::REC_CNT);
-  r.part_cnt = h.rd(reg::PART_CNT);
-  r.grp_cnt  = h.rd(reg::GRP_CNT);
-  r.spare    = h.rd(reg::SPARE);
+  read_run_regs(h, r);
+  r.spare = h.rd(reg::SPARE);
   r.sigs.assign(h.sig_log().begin() + long(sigs_before), h.sig_log().end());
 
   for (const MacroAccess& a : h.macro_log())
@@ -274,14 +222,7 @@ void predict(Harness& h, RetRun& r) {
   h.check(r.exp.timing_error().empty(), "bus agrees with the model: %s",
           r.exp.timing_error().c_str());
 
-  r.pred = predict_run(h.table(), r.exp, r.cfg.analysis_mode);
-  for (const MemoryPrediction& p : r.pred) {
-    h.check(p.error.empty(), "model CAM events of memory %u: %s", p.mem, p.error.c_str());
-    r.groups.insert(r.groups.end(), p.groups.begin(), p.groups.end());
-    r.records += p.records;
-    r.partials += p.partials;
-  }
-  r.stream = encode_stream(h.table(), r.groups);
+  predict_stream(h, r);
 
   h.cycle(MacroModel::kRetentionCycles + 1);
   for (unsigned id = 0; id < kNumMems; ++id) {
@@ -316,72 +257,16 @@ void predict(Harness& h, RetRun& r) {
 // =============================================================================
 // Comparisons
 // =============================================================================
-std::string header_text(const Group& g) {
-  char buf[96];
-  std::snprintf(buf, sizeof buf, "memory %u pass %u element %u reads %u", g.mem, g.pass, g.elem,
-                g.reads);
-  return buf;
-}
-
-void compare_groups(Harness& h, const std::vector<Group>& seen, const std::vector<Group>& expect) {
-  h.check(seen.size() == expect.size(), "%zu groups decoded, model %zu", seen.size(),
-          expect.size());
-  unsigned reported = 0;
-  auto report = [&](const std::string& s) {
-    if (reported++ < 4) h.error("%s", s.c_str());
-  };
-  for (size_t i = 0; i < std::min(seen.size(), expect.size()); ++i) {
-    const Group& a = seen[i];
-    const Group& b = expect[i];
-    if (a.mem != b.mem || a.pass != b.pass || a.elem != b.elem || a.reads != b.reads) {
-      report("group " + std::to_string(i) + " is " + header_text(a) + ", model " +
-             header_text(b));
-      continue;
-    }
-    if (a.records.size() != b.records.size())
-      report("group " + std::to_string(i) + " (" + header_text(b) + ") has " +
-             std::to_string(a.records.size()) + " records, model " +
-             std::to_string(b.records.size()));
-    for (size_t k = 0; k < std::min(a.records.size(), b.records.size()); ++k)
-      if (!a.records[k].same_content(b.records[k]))
-        report("group " + std::to_string(i) + " (" + header_text(b) + ") record " +
-               std::to_string(k) + ": " + record_text(h.mem(b.mem), a.records[k]) + ", model " +
-               record_text(h.mem(b.mem), b.records[k]));
-  }
-  if (reported > 4) h.error("%u group or record mismatches in all", reported);
-}
-
-void compare_nibbles(Harness& h, const std::vector<Nibble>& seen,
-                     const std::vector<Nibble>& expect) {
-  h.check(seen.size() == expect.size(), "%zu nibbles on the stream, model %zu", seen.size(),
-          expect.size());
-  for (size_t i = 0; i < std::min(seen.size(), expect.size()); ++i) {
-    const Nibble& a = seen[i];
-    const Nibble& b = expect[i];
-    if (a.data == b.data && a.first == b.first && a.last == b.last) continue;
-    h.error("nibble %zu: 0x%x first %d last %d, model 0x%x first %d last %d", i, a.data,
-            int(a.first), int(a.last), b.data, int(b.first), int(b.last));
-    return;
-  }
-}
-
 uint64_t signature_of(unsigned mem, const rm::MemRun& m) {
   return uint64_t(mem) | (uint64_t(m.sig_status) << 5) | (m.sig_repair.pack() << 7);
 }
 
 // Registers, signatures, stream and invariants of a run against the model
 void compare(Harness& h, RetRun& r) {
-  h.check((r.status & reg::ST_DONE) && !(r.status & reg::ST_BUSY) &&
-              !(r.status & reg::ST_ABORTED),
-          "STATUS 0x%08x: done, not busy, not aborted", r.status);
-  h.expect_eq(r.result0, r.exp.result_reg(0), "RESULT0");
-  h.expect_eq(r.result1, r.exp.result_reg(1), "RESULT1");
-  h.expect_eq(r.fail_cnt, r.exp.fail_cnt, "FAIL_CNT");
-  h.expect_eq(r.rec_cnt, r.records, "REC_CNT");
-  h.expect_eq(r.part_cnt, r.partials, "PART_CNT");
-  h.expect_eq(r.grp_cnt, r.groups.size(), "GRP_CNT");
+  check_ended(h, r);
+  check_counters(h, r, r.groups.size());
   if (r.cfg.repair_en || r.cfg.spare_en) h.expect_eq(r.spare, r.exp.spare_bits, "SPARE");
-  for (const std::string& e : r.monitor.errors()) h.error("export handshake: %s", e.c_str());
+  check_monitor(h, r.capture);
 
   std::vector<uint64_t> sigs;
   for (unsigned m = 0; m < kNumMems; ++m)
@@ -392,24 +277,18 @@ void compare(Harness& h, RetRun& r) {
     h.expect_eq(r.sigs[i].value, sigs[i], "signature");
 
   StreamDecoder dec(h.table());
-  dec.push(r.nibbles);
+  dec.push(r.capture.nibbles);
   for (const std::string& e : dec.errors()) h.error("decoder: %s", e.c_str());
   h.check(dec.stray_nibbles() == 0 && dec.dropped_groups() == 0 && !dec.in_group(),
           "every nibble in a whole group");
-  compare_groups(h, dec.groups(), r.groups);
-  compare_nibbles(h, r.nibbles, r.stream);
-  for (unsigned m = 0; m < kNumMems; ++m) {
-    if (!r.exp.mems[m].tested || !r.cfg.analysis_mode) continue;
-    const std::vector<std::string> bad =
-        check_invariants(h.mem(m), m, r.exp.mems[m].fails, dec.groups());
-    for (const std::string& s : bad) h.error("invariant: %s", s.c_str());
-    h.check(bad.empty(), "memory %u: every failing read in exactly one record", m);
-  }
+  compare_groups(h, dec.groups(), r.groups, 0, r.groups.size(), "stream");
+  compare_nibbles(h, r.capture.nibbles, 0, r.stream);
+  check_invariants_all(h, r, dec.groups());
   h.note("%llu cycles, %zu groups, %llu records, %llu partial, %zu nibbles, %llu stall cycles, "
          "%llu stall gaps, %llu failing reads from stalls",
          (unsigned long long)(r.end - r.start), r.groups.size(), (unsigned long long)r.records,
          (unsigned long long)r.partials, r.stream.size(),
-         (unsigned long long)r.monitor.stalls(), (unsigned long long)r.stall_gaps,
+         (unsigned long long)r.capture.monitor.stalls(), (unsigned long long)r.stall_gaps,
          (unsigned long long)r.stall_fails);
 }
 
@@ -425,8 +304,6 @@ RetRun full_run(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& fa
 // =============================================================================
 // Faults
 // =============================================================================
-CellRef at(const MemCfg& c, uint32_t laddr, unsigned io) { return cell_of(c, laddr, io); }
-
 // A run of stuck cells on IO 3 that fills the CAM within one element, with a
 // second IO on every third word so that reads also hit entries of a full CAM
 std::vector<Inject> cam_filler(const Harness& h, unsigned mem, uint32_t base, unsigned length) {
@@ -453,12 +330,23 @@ std::vector<Inject> victims(const Harness& h, unsigned mem, Rng& r) {
   return v;
 }
 
-std::vector<Inject> held_faults(Harness& h, unsigned mem) {
-  const MemCfg& c = h.mem(mem);
-  std::vector<Inject> f = cam_filler(h, mem, c.words() / 4, 16);
-  const std::vector<Inject> v = victims(h, mem, h.rng());
-  f.insert(f.end(), v.begin(), v.end());
+// Filler and victims on every memory of the list
+std::vector<Inject> held_faults(Harness& h, const std::vector<unsigned>& mems) {
+  std::vector<Inject> f;
+  for (unsigned mem : mems) {
+    const MemCfg& c = h.mem(mem);
+    const std::vector<Inject> fill = cam_filler(h, mem, c.words() / 4, 16);
+    const std::vector<Inject> v    = victims(h, mem, h.rng());
+    f.insert(f.end(), fill.begin(), fill.end());
+    f.insert(f.end(), v.begin(), v.end());
+  }
   return f;
+}
+
+uint32_t mask_of(const std::vector<unsigned>& mems) {
+  uint32_t mask = 0;
+  for (unsigned mem : mems) mask |= 1u << mem;
+  return mask;
 }
 
 // Random faults of every other type on words apart from the filler
@@ -477,13 +365,6 @@ Fault random_fault(Rng& r, const MemCfg& c) {
   }
 }
 
-rm::Element element(bool down, std::vector<rm::MarchOp> ops) {
-  rm::Element e;
-  e.down = down;
-  e.ops  = std::move(ops);
-  return e;
-}
-
 }  // namespace
 
 // =============================================================================
@@ -495,14 +376,9 @@ rm::Element element(bool down, std::vector<rm::MarchOp> ops) {
 // every retention failure comes from a stall. The second round adds the spare
 // and verify passes, whose reads follow the decays of the main passes.
 CM_TEST(retention_export_held_low, kTestTable, 12'000'000) {
-  const unsigned mems[] = {0u, 2u, 11u};
-  std::vector<Inject> f;
-  uint32_t mask = 0;
-  for (unsigned mem : mems) {
-    mask |= 1u << mem;
-    const std::vector<Inject> v = held_faults(h, mem);
-    f.insert(f.end(), v.begin(), v.end());
-  }
+  const std::vector<unsigned> mems = {0u, 2u, 11u};
+  const std::vector<Inject> f    = held_faults(h, mems);
+  const uint32_t mask            = mask_of(mems);
   for (unsigned round = 0; round < 2; ++round) {
     rm::RunCfg cfg = analysis_cfg(mask);
     cfg.repair_en = round == 1;
@@ -532,14 +408,9 @@ CM_TEST(retention_export_fault_analysis_case, kTestTable, 12'000'000) {
   if (!h.check(rm::load_program_file(cases_dir() + "/fault_analysis.uc", file, err),
                "program file: %s", err.c_str()))
     return;
-  const unsigned mems[] = {0u, 11u};
-  std::vector<Inject> f;
-  uint32_t mask = 0;
-  for (unsigned mem : mems) {
-    mask |= 1u << mem;
-    const std::vector<Inject> v = held_faults(h, mem);
-    f.insert(f.end(), v.begin(), v.end());
-  }
+  const std::vector<unsigned> mems = {0u, 11u};
+  const std::vector<Inject> f    = held_faults(h, mems);
+  const uint32_t mask            = mask_of(mems);
   for (uint32_t pause : {150u, 30u}) {
     rm::RunCfg cfg = analysis_cfg(mask, nullptr, pause);
     cfg.use_store = true;
@@ -602,14 +473,9 @@ CM_TEST(retention_export_random_ready, kTestTable, 30'000'000) {
 // Chip memories behind two and three bus stages, where more reads are in
 // flight and the CAM is full at fewer entries
 CM_TEST(retention_export_chip_stages, kChipTable, 8'000'000) {
-  const unsigned mems[] = {23u, 27u};
-  std::vector<Inject> f;
-  uint32_t mask = 0;
-  for (unsigned mem : mems) {
-    mask |= 1u << mem;
-    const std::vector<Inject> v = held_faults(h, mem);
-    f.insert(f.end(), v.begin(), v.end());
-  }
+  const std::vector<unsigned> mems = {23u, 27u};
+  const std::vector<Inject> f    = held_faults(h, mems);
+  const uint32_t mask            = mask_of(mems);
   const RetRun run = full_run(h, analysis_cfg(mask), f, held_low());
   for (unsigned mem : mems)
     h.check(run.exp.mems[mem].stall_gaps > 0, "memory %u: the test stalls", mem);

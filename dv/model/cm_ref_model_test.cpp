@@ -27,21 +27,6 @@ void check(bool ok, const std::string& what) {
   }
 }
 
-MemCfg shape(unsigned a, unsigned c, unsigned w, unsigned lat = 1, unsigned st = 0,
-             bool swap = false, uint32_t rx = 0, uint32_t cx = 0) {
-  MemCfg m;
-  m.present   = true;
-  m.addr_bits = a;
-  m.col_bits  = c;
-  m.width     = w;
-  m.latency   = lat;
-  m.stages    = st;
-  m.row_swap  = swap;
-  m.row_xor   = rx;
-  m.col_xor   = cx;
-  return m;
-}
-
 // =============================================================================
 // Operation stream
 // =============================================================================
@@ -52,7 +37,7 @@ void test_march_counts() {
   check(mc.reads_per_address() == 5, "March C- has 5 reads per address");
 
   for (unsigned w : {8u, 16u, 22u, 32u, 64u, 128u, 256u}) {
-    const MemCfg c = shape(8, 1, w);
+    const MemCfg c = mem_entry(8, 1, w);
     unsigned expect_b = 1;
     while ((1u << (expect_b - 1)) < w) ++expect_b;
     check(num_backgrounds(w) == expect_b && c.backgrounds() == expect_b,
@@ -72,7 +57,7 @@ void test_march_counts() {
   check(num_backgrounds(8) == 4 && num_backgrounds(256) == 9, "B is 4 at W=8 and 9 at W=256");
 
   for (unsigned a : {8u, 10u, 14u}) {
-    const MemCfg c = shape(a, 2, 32);
+    const MemCfg c = mem_entry(a, 2, 32);
     const std::vector<SeqOp> ops = phase_ops(c, mc, RunKind::MAIN, 0);
     check(ops.size() == size_t(10) * c.words() * num_backgrounds(32),
           "March C- phase op count 10N*B at A=" + std::to_string(a));
@@ -89,7 +74,7 @@ void test_march_counts() {
     check(pass_ends == num_backgrounds(32), "one pass end per pass");
   }
 
-  const MemCfg c = shape(8, 1, 8);
+  const MemCfg c = mem_entry(8, 1, 8);
   const std::vector<SeqOp> p = pass_ops(c, mc, RunKind::MAIN, 2, 0);
   const uint32_t n = c.words();
   check(p.size() == 10u * n, "one pass 10N");
@@ -120,7 +105,7 @@ void test_march_counts() {
 void test_addressing() {
   const Algorithm mc = march_c_minus();
   for (unsigned cb = 0; cb <= 3; ++cb) {
-    const MemCfg c = shape(9, cb, 16, 1, 0, true, 0x15, cb ? 1 : 0);
+    const MemCfg c = mem_entry(9, cb, 16, 1, 0, true, 0x15, cb ? 1 : 0);
 
     // Fast row: low A-C index bits are the row
     std::set<uint32_t> seen;
@@ -242,9 +227,9 @@ void test_program_check() {
 // =============================================================================
 MemTable small_table() {
   MemTable t(kNumMems);
-  t[0] = shape(8, 0, 8, 1, 0, false, 0x05, 0);
-  t[3] = shape(8, 2, 16, 2, 1, true, 0x11, 2);
-  t[5] = shape(9, 1, 32, 3, 0, false, 0x3a, 1);
+  t[0] = mem_entry(8, 0, 8, 1, 0, false, 0x05, 0);
+  t[3] = mem_entry(8, 2, 16, 2, 1, true, 0x11, 2);
+  t[5] = mem_entry(9, 1, 32, 3, 0, false, 0x3a, 1);
   return t;
 }
 
@@ -514,7 +499,7 @@ FailRead spare_fail(const MemCfg& c, RunKind run, uint32_t lrow, std::initialize
 }
 
 void test_analysis() {
-  const MemCfg c = shape(9, 1, 16);
+  const MemCfg c = mem_entry(9, 1, 16);
 
   {
     const AnalysisResult a = analyze_memory(c, {main_fail(c, 10, {3})});
