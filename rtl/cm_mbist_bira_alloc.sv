@@ -411,43 +411,25 @@ module cm_mbist_bira_alloc
   // Lines load at the start of a candidate and when the walk takes a spare,
   // behind clock gates
   for (genvar k = 0; k < 2; k++) begin : g_line
-    logic             row_clk;
-    logic             col_clk;
-    logic [ROW_W-1:0] row_q;
-    logic [ IO_W-1:0] col_q;
-
-    cm_clk_gate u_row_clk_gate (
-        .clk_i    (clk_i),
-        .en_i     (row_line_we[k]),
-        .test_en_i(1'b0),
-        .clk_o    (row_clk)
+    cm_gated_reg #(
+        .WIDTH(ROW_W)
+    ) u_row (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (row_line_we[k]),
+        .d_i   ((state_q == AL_LOAD) ? row_line_d[k] : item_row),
+        .q_o   (row_line_q[k])
     );
 
-    cm_clk_gate u_col_clk_gate (
-        .clk_i    (clk_i),
-        .en_i     (col_line_we[k]),
-        .test_en_i(1'b0),
-        .clk_o    (col_clk)
+    cm_gated_reg #(
+        .WIDTH(IO_W)
+    ) u_col (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (col_line_we[k]),
+        .d_i   ((state_q == AL_LOAD) ? col_line_d[k] : item_io),
+        .q_o   (col_line_q[k])
     );
-
-    always_ff @(posedge row_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        row_q <= '0;
-      end else begin
-        row_q <= (state_q == AL_LOAD) ? row_line_d[k] : item_row;
-      end
-    end
-
-    always_ff @(posedge col_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        col_q <= '0;
-      end else begin
-        col_q <= (state_q == AL_LOAD) ? col_line_d[k] : item_io;
-      end
-    end
-
-    assign row_line_q[k] = row_q;
-    assign col_line_q[k] = col_q;
   end
 
   // ===========================================================================

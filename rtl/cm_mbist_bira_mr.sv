@@ -458,92 +458,51 @@ module cm_mbist_bira_mr
   assign insert_io  = new_io[!new_v[0]];
 
   for (genvar i = 0; i < CELLS; i++) begin : g_cell
-    logic             cell_clk;
-    logic [ROW_W-1:0] row_q;
-    logic [ IO_W-1:0] io_q;
-
-    cm_clk_gate u_clk_gate (
-        .clk_i    (clk_i),
-        .en_i     (insert[i]),
-        .test_en_i(1'b0),
-        .clk_o    (cell_clk)
+    cm_gated_reg #(
+        .WIDTH(ROW_W + IO_W)
+    ) u_cell (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (insert[i]),
+        .d_i   ({new_row, insert_io}),
+        .q_o   ({cell_row_q[i], cell_io_q[i]})
     );
-
-    always_ff @(posedge cell_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        row_q <= '0;
-        io_q  <= '0;
-      end else begin
-        row_q <= new_row;
-        io_q  <= insert_io;
-      end
-    end
-
-    assign cell_row_q[i] = row_q;
-    assign cell_io_q[i]  = io_q;
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_line
-    logic             row_clk;
-    logic             col_clk;
-    logic [ROW_W-1:0] row_q;
-    logic [ IO_W-1:0] col_q;
-
     assign row_write[k] = line_write && mark_row && (mr_row_en_q[0] == 1'(unsigned'(k)));
     assign col_write[k] = line_write && mark_col && (mr_col_en_q[0] == 1'(unsigned'(k)));
 
-    cm_clk_gate u_row_clk_gate (
-        .clk_i    (clk_i),
-        .en_i     (row_write[k]),
-        .test_en_i(1'b0),
-        .clk_o    (row_clk)
+    cm_gated_reg #(
+        .WIDTH(ROW_W)
+    ) u_row (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (row_write[k]),
+        .d_i   (probe_row),
+        .q_o   (mr_row_q[k])
     );
 
-    cm_clk_gate u_col_clk_gate (
-        .clk_i    (clk_i),
-        .en_i     (col_write[k]),
-        .test_en_i(1'b0),
-        .clk_o    (col_clk)
+    cm_gated_reg #(
+        .WIDTH(IO_W)
+    ) u_col (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (col_write[k]),
+        .d_i   (mark_io),
+        .q_o   (mr_col_q[k])
     );
-
-    always_ff @(posedge row_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        row_q <= '0;
-      end else begin
-        row_q <= probe_row;
-      end
-    end
-
-    always_ff @(posedge col_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        col_q <= '0;
-      end else begin
-        col_q <= mark_io;
-      end
-    end
-
-    assign mr_row_q[k] = row_q;
-    assign mr_col_q[k] = col_q;
   end
 
-  logic held_clk;
-
-  cm_clk_gate u_held_clk_gate (
-      .clk_i    (clk_i),
-      .en_i     (take),
-      .test_en_i(1'b0),
-      .clk_o    (held_clk)
+  cm_gated_reg #(
+      .WIDTH(ROW_W + 2 * IO_W)
+  ) u_held (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (take),
+      .d_i   ({sum_row_i, sum_io_i}),
+      .q_o   ({held_row_q, held_io_q})
   );
-
-  always_ff @(posedge held_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_row_q <= '0;
-      held_io_q  <= '0;
-    end else begin
-      held_row_q <= sum_row_i;
-      held_io_q  <= sum_io_i;
-    end
-  end
 
   // ===========================================================================
   // Outputs

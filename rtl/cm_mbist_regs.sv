@@ -280,55 +280,37 @@ module cm_mbist_regs
   for (genvar b = 0; b < MEM_EN_LANES; b++) begin : g_mem_en_lane
     localparam logic [BYTE_W-1:0] PRESENT = MEM_PRESENT[BYTE_W*b+:BYTE_W];
 
-    logic              lane_we;
-    logic              lane_clk;
-    logic [BYTE_W-1:0] lane_q;
+    logic lane_we;
 
     assign lane_we = write_ok && hit_mem_en && pstrb_i[b];
 
-    cm_clk_gate u_clk_gate (
-        .clk_i    (clk_i),
-        .en_i     (lane_we || !rst_ni),
-        .test_en_i(1'b0),
-        .clk_o    (lane_clk)
+    cm_gated_reg #(
+        .WIDTH      (BYTE_W),
+        .RESET_VALUE(PRESENT)
+    ) u_lane (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (lane_we || !rst_ni),
+        .d_i   (pwdata_i[BYTE_W*b+:BYTE_W] & PRESENT),
+        .q_o   (mem_en[BYTE_W*b+:BYTE_W])
     );
-
-    always_ff @(posedge lane_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lane_q <= PRESENT;
-      end else begin
-        lane_q <= pwdata_i[BYTE_W*b+:BYTE_W] & PRESENT;
-      end
-    end
-
-    assign mem_en[BYTE_W*b+:BYTE_W] = lane_q;
   end
 
   for (genvar b = 0; b < PAUSE_LANES; b++) begin : g_pause_lane
-    localparam logic [BYTE_W-1:0] RESET_VALUE = PAUSE_LEN_RESET[BYTE_W*b+:BYTE_W];
-
-    logic              lane_we;
-    logic              lane_clk;
-    logic [BYTE_W-1:0] lane_q;
+    logic lane_we;
 
     assign lane_we = write_ok && hit_pause_len && pstrb_i[b];
 
-    cm_clk_gate u_clk_gate (
-        .clk_i    (clk_i),
-        .en_i     (lane_we || !rst_ni),
-        .test_en_i(1'b0),
-        .clk_o    (lane_clk)
+    cm_gated_reg #(
+        .WIDTH      (BYTE_W),
+        .RESET_VALUE(PAUSE_LEN_RESET[BYTE_W*b+:BYTE_W])
+    ) u_lane (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (lane_we || !rst_ni),
+        .d_i   (pwdata_i[BYTE_W*b+:BYTE_W]),
+        .q_o   (pause_len[BYTE_W*b+:BYTE_W])
     );
-
-    always_ff @(posedge lane_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lane_q <= RESET_VALUE;
-      end else begin
-        lane_q <= pwdata_i[BYTE_W*b+:BYTE_W];
-      end
-    end
-
-    assign pause_len[BYTE_W*b+:BYTE_W] = lane_q;
   end
 
   assign cfg_o = '{
@@ -385,30 +367,19 @@ module cm_mbist_regs
   assign count_event[CNT_GROUP]  = ev_group_i;
 
   for (genvar c = 0; c < NUM_CNT; c++) begin : g_count
-    logic             count_we;
-    logic             count_clk;
-    logic [CNT_W-1:0] count_q;
+    logic count_we;
 
-    assign count_we = start_q || (count_event[c] && !(&count_q));
+    assign count_we = start_q || (count_event[c] && !(&count[c]));
 
-    cm_clk_gate u_clk_gate (
-        .clk_i    (clk_i),
-        .en_i     (count_we || !rst_ni),
-        .test_en_i(1'b0),
-        .clk_o    (count_clk)
+    cm_gated_reg #(
+        .WIDTH(CNT_W)
+    ) u_count (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (count_we || !rst_ni),
+        .d_i   (start_q ? '0 : count[c] + 1'b1),
+        .q_o   (count[c])
     );
-
-    always_ff @(posedge count_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        count_q <= '0;
-      end else if (start_q) begin
-        count_q <= '0;
-      end else begin
-        count_q <= count_q + 1'b1;
-      end
-    end
-
-    assign count[c] = count_q;
   end
 
   // ===========================================================================

@@ -565,63 +565,41 @@ module cm_mbist_seq
   logic cfg_load;
   logic fuse_load;
   logic mem_load;
-  logic cfg_clk;
-  logic fuse_clk;
-  logic mem_clk;
 
   assign state_step = !(abort_now && !fuse_state);
   assign cfg_load   = start_accept;
   assign fuse_load  = state_step && (state_q == ST_IDLE) && fuse_valid_i && fuse_ready_q;
   assign mem_load   = start_accept || (state_step && (state_q == ST_SELECT) && (todo_q != '0));
 
-  cm_clk_gate u_cfg_clk_gate (
-      .clk_i    (clk_i),
-      .en_i     (cfg_load || !rst_ni),
-      .test_en_i(1'b0),
-      .clk_o    (cfg_clk)
+  cm_gated_reg #(
+      .WIDTH($bits(cm_cfg_t))
+  ) u_cfg_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (cfg_load || !rst_ni),
+      .d_i   (run_cfg_d),
+      .q_o   (run_cfg_q)
   );
 
-  cm_clk_gate u_fuse_clk_gate (
-      .clk_i    (clk_i),
-      .en_i     (fuse_load || !rst_ni),
-      .test_en_i(1'b0),
-      .clk_o    (fuse_clk)
+  cm_gated_reg #(
+      .WIDTH($bits(cm_repair_t))
+  ) u_fuse_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (fuse_load || !rst_ni),
+      .d_i   (fuse_value_d),
+      .q_o   (fuse_value_q)
   );
 
-  cm_clk_gate u_mem_clk_gate (
-      .clk_i    (clk_i),
-      .en_i     (mem_load || !rst_ni),
-      .test_en_i(1'b0),
-      .clk_o    (mem_clk)
+  cm_gated_reg #(
+      .WIDTH($bits(mem_q) + $bits(mem_cfg_q) + $bits(last_pass_q))
+  ) u_mem_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (mem_load || !rst_ni),
+      .d_i   ({mem_d, mem_cfg_d, last_pass_d}),
+      .q_o   ({mem_q, mem_cfg_q, last_pass_q})
   );
-
-  always_ff @(posedge cfg_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_cfg_q <= '0;
-    end else begin
-      run_cfg_q <= run_cfg_d;
-    end
-  end
-
-  always_ff @(posedge fuse_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fuse_value_q <= '0;
-    end else begin
-      fuse_value_q <= fuse_value_d;
-    end
-  end
-
-  always_ff @(posedge mem_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mem_q       <= '0;
-      mem_cfg_q   <= '0;
-      last_pass_q <= '0;
-    end else begin
-      mem_q       <= mem_d;
-      mem_cfg_q   <= mem_cfg_d;
-      last_pass_q <= last_pass_d;
-    end
-  end
 
   // ===========================================================================
   // Outputs

@@ -108,28 +108,19 @@ module cm_mbist_seq_prog
   end
 
   for (genvar w = 0; w < UCODE_DEPTH; w++) begin : g_store
-    logic        word_we;
-    logic        word_clk;
-    cm_uc_word_t word_q;
+    logic word_we;
 
     assign word_we = write_q && (write_addr_q == UCODE_AW'(unsigned'(w)));
 
-    cm_clk_gate u_clk_gate (
-        .clk_i    (clk_i),
-        .en_i     (word_we || !rst_ni),
-        .test_en_i(1'b0),
-        .clk_o    (word_clk)
+    cm_gated_reg #(
+        .WIDTH($bits(cm_uc_word_t))
+    ) u_word (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (word_we || !rst_ni),
+        .d_i   (write_data_q),
+        .q_o   (store[w])
     );
-
-    always_ff @(posedge word_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        word_q <= '0;
-      end else begin
-        word_q <= write_data_q;
-      end
-    end
-
-    assign store[w] = word_q;
   end
 
   assign ucode_rdata_o = store[ucode_addr_i];
@@ -289,29 +280,20 @@ module cm_mbist_seq_prog
 
   // Read count table, one clock gate per slot
   for (genvar t = 0; t < SLOTS; t++) begin : g_rlast
-    logic              slot_we;
-    logic              slot_clk;
-    logic [RPOS_W-1:0] slot_q;
+    logic slot_we;
 
     assign slot_we = check_run_i && table_we &&
                      (scan_elem_q[UCODE_AW-1:1] == (UCODE_AW - 1)'(unsigned'(t)));
 
-    cm_clk_gate u_clk_gate (
-        .clk_i    (clk_i),
-        .en_i     (slot_we || !rst_ni),
-        .test_en_i(1'b0),
-        .clk_o    (slot_clk)
+    cm_gated_reg #(
+        .WIDTH(RPOS_W)
+    ) u_slot (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (slot_we || !rst_ni),
+        .d_i   (table_value),
+        .q_o   (rlast_table[t])
     );
-
-    always_ff @(posedge slot_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        slot_q <= '0;
-      end else begin
-        slot_q <= table_value;
-      end
-    end
-
-    assign rlast_table[t] = slot_q;
   end
 
 

@@ -4,6 +4,7 @@ cm_mbist_chip_pkg.sv
 cm_rst_sync.sv
 cm_sync.sv
 cm_clk_gate.sv
+cm_gated_reg.sv
 cm_rf_1r1w.sv
 cm_mbist_regs.sv
 cm_mbist_seq_prog.sv

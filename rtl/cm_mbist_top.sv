@@ -366,6 +366,23 @@ module cm_mbist_top
   // Assertions
   // ===========================================================================
   `CM_ASSERT(a_inflight_bound, inflight <= INFLIGHT_W'(MAX_INFLIGHT), clk_i, rst_n)
+
+  // Checked here rather than in the sequencer, because the bound holds only for
+  // the pipeline of this block. The sequencer's unit bench retires reads one
+  // cycle later than the comparator does.
+`ifndef SYNTHESIS
+  localparam int unsigned RT_FIXED = 2;
+  localparam int unsigned INFLIGHT_MARGIN = 2;
+
+  logic [INFLIGHT_W-1:0] round_trip;
+
+  assign round_trip = INFLIGHT_W'(mem_cfg.latency) + INFLIGHT_W'(mem_cfg.stages) +
+      INFLIGHT_W'(RT_FIXED);
+`endif
+
+  `CM_ASSERT(a_inflight_round_trip, inflight <= round_trip + INFLIGHT_W'(INFLIGHT_MARGIN), clk_i,
+             rst_n)
+
   `CM_ASSERT_KNOWN(a_sel_known, tbus_sel_o, clk_i, rst_n)
   `CM_ASSERT(a_done_go, go_o |-> done_o, clk_i, rst_n)
 
