@@ -14,7 +14,8 @@ All ports are synchronous to ``clk_i`` unless stated. Resets are active low
 up, with their bit positions. Types are defined in ``cm_mbist_pkg``.
 Every valid/ready port transfers on a rising edge where both are high, and a
 source holds valid and its payload until the transfer, except on reset and
-abort (section 8).
+abort (section 8). A port whose logic is in reset holds its ready or valid
+output low, so nothing is transferred (sections 2 and 4).
 
 2 Controller ports
 ==================
@@ -62,22 +63,36 @@ listed below.
    ================ ====== ======= ===================================================
 
 The start pin is synchronized by two flops that reset to high, so a pin
-held high through reset does not start a run. A rising edge of the
-synchronized pin starts a run while the controller is idle and is ignored
-otherwise. For the meeting rules of section 8, the edge happens in cycle
-P + 2, where P is the cycle at whose ending clock edge ``start_i`` is
-first sampled high. ``done_o`` rises when a run ends and stays high until the next
-run starts.
+held high through reset does not start a run, and an edge counts only after
+the pin has been sampled low at a clock edge after the internal reset
+releases. A rising edge of the synchronized pin starts a run while the
+controller is idle and is ignored while it is busy (section 6.1). For the
+meeting rules of section 8, the edge happens in cycle P + 2, where P is the
+cycle at whose ending clock edge ``start_i`` is first sampled high, and it
+starts the run as a START write happening in that cycle would. ``done_o``
+rises when a run ends and stays high until the next run starts, and
+``go_o`` is low while ``done_o`` is low.
 
 The fuse port is ready while no run is in progress, no earlier fuse value
 is still being sent, and the controller is out of reset, so it takes at
-most one value every 3 cycles. A value transferred at the edge ending cycle
-0 puts a selection naming its memory, with test enable clear, on the bus in
-cycle 2 and one REPAIR command in cycle 3. Every accepted value is sent
-before the first selection of a run that starts later. A value accepted
-less than 5 cycles before the internal reset asserts may be lost (a memory
-behind a request stage sees its REPAIR one cycle later) and must be sent
-again.
+most one value every 3 cycles. After a run it is ready again from the first
+cycle after the run's last cycle. A value transferred at the edge ending
+cycle 0 puts a selection naming its memory, with test enable clear, on the
+bus in cycle 2 and one REPAIR command in cycle 3, also when the memory is
+absent from the table. Every accepted value is sent before the first
+selection of a run that starts later. A value accepted less than 5 cycles
+before the internal reset asserts may be lost (a memory behind a request
+stage sees its REPAIR one cycle later) and must be sent again, and so must
+a value whose REPAIR reaches a collar in reset (section 4).
+
+The reset input is taken through two flops, so the internal reset asserts
+at the second rising clock edge after ``rst_ni`` falls and releases at the
+second after it rises. From the cycle in which ``rst_ni`` is low until the
+internal reset releases, ``pready_o``, ``fuse_ready_o``, ``exp_valid_o`` and
+``sig_valid_o`` are low, so no transfer happens on any port. A transfer can
+happen again from the first cycle after the release, and a fuse value held
+valid through the reset is taken then. ``done_o``, ``go_o`` and ``irq_o``
+are low while the internal reset is active.
 
 3 Test bus
 ==========
@@ -98,6 +113,9 @@ below.
    7       test_en  Test mode for the named memory
    ======= ======== =========================================================
 
+Outside a run the selection has test enable clear, override NONE and the
+memory ID that it last named (0 after reset).
+
 3.2 Request
 -----------
 
@@ -113,11 +131,14 @@ The request ``cm_tbus_req_t`` is valid for one cycle. It is listed below.
    271:270   cmd    0 IDLE, 1 READ, 2 WRITE, 3 REPAIR
    ========= ====== ============================================================
 
-READ and WRITE act only on the collar in test mode. REPAIR acts on the
-collar named by ``mem_id``, with or without test enable. A collar takes each
-command with the selection of the same cycle. The cycle in which the
-selection changes carries IDLE, so one IDLE cycle separates a selection
-change from the next READ, WRITE or REPAIR, in both directions. The only
+An IDLE request has zero address and data. A READ carries the expected
+data of the read in its data field, which collars ignore, and a REPAIR has
+zero address and zero data above bit 47. READ and WRITE act only on the
+collar in test mode. REPAIR acts on the collar named by ``mem_id``, with or
+without test enable. A collar takes each command with the selection of the
+same cycle. The cycle in which the selection changes carries IDLE, so one
+IDLE cycle separates a selection change from the next READ, WRITE or
+REPAIR, in both directions. The only
 exception is the edge at which the controller reset asserts, which clears
 the selection and the request together.
 
@@ -155,8 +176,10 @@ A stage adds one cycle to the round trip of every memory behind it, or two
 with ``REQ_STAGE``. The memory table's ``stages`` field of each memory must
 equal the cycles added by the stages between it and the controller. A
 stage takes the controller reset through its own two-flop synchronizer, so
-its registers reset at the same edge as the controller's, and its selection
-and request registers reset to idle.
+its registers reset at the same edge as the controller's, its return
+register resets to zero, and its selection and request registers reset to
+idle. Its reset input is the controller's, so a stage is never reset
+alone.
 
 4 Collar
 ========
@@ -197,9 +220,18 @@ cycles later (L is the entry's latency). Its read data holds until the
 next read returns. Section 5.4 of the specification gives the expected
 repair behaviour of the macro.
 
-The collar reset is synchronized like the controller reset. While it is
-active the collar is out of test mode, ignores the bus, drives zero on its
-own share of the return channel and holds its repair register at zero.
+A functional access reaches the macro in every cycle in which the collar
+is out of reset and the selection of that cycle does not put it in test
+mode. One made in a test-mode cycle is ignored and not retried. A REPAIR
+command in cycle t loads the repair register at the edge ending cycle t,
+and the repair ports show the new value from cycle t + 1.
+
+The collar reset is synchronized like the controller reset and affects that
+collar alone. While its internal reset is active the collar is out of test
+mode, ignores the bus, drives zero on its own share of the return channel,
+holds its repair register at zero and ignores functional accesses (the
+macro is not enabled). A REPAIR command is lost when the collar's internal
+reset is active in the command's cycle or asserts at the edge ending it.
 
 5 Repair value and signature
 ============================
@@ -241,16 +273,23 @@ The APB4 port is 32 bits wide. Every access takes exactly one wait state:
 PREADY is low in the first cycle of the access phase and high in the
 second. Read data is taken, and a write takes effect, at the clock edge
 that ends the first cycle of the access phase, one edge before the transfer
-completes. In the meeting rules of section 8 an access happens in its first
-access cycle, and a run ends in its last cycle with BUSY set (done, BUSY and
-the interrupt bits change at the edge ending that cycle). Address bits 1:0
-are ignored. A transfer still in progress when the controller reset asserts
-is never completed, and a master that is not reset with the controller must
-start it again after the reset. A master that still holds PSEL and PENABLE
-when the reset ends is seen as a new transfer whose first access cycle is
-the first cycle after the reset, so it gets its wait state and completes. Write
-strobes apply per byte. An access ends with PSLVERR, and changes nothing,
-when it meets one of the cases below.
+completes, so a read returns the value that the register holds in that
+cycle. In the meeting rules of section 8 an access happens in its first
+access cycle, and a run ends in its last cycle with BUSY set (STATUS and
+ERROR take their final values at the edge ending that cycle, and the
+interrupt bits and ``irq_o`` one edge later). A START write or a start pin
+edge that happens in cycle t and starts a run sets BUSY, and clears DONE and
+GO, at the edge ending cycle t + 1. For the errors below and for ABORT the
+controller is busy from cycle t + 1 to the run's last cycle, both included,
+and idle otherwise, also while a fuse value is being sent. Address bits 1:0
+are ignored. A transfer still in progress when ``rst_ni`` falls is never
+completed, and a master that is not reset with the controller must start it
+again after the reset. A master that still holds PSEL and PENABLE when the
+internal reset releases is seen as a new transfer whose first access cycle
+is the first cycle after the release, so it gets its wait state and
+completes. Write strobes apply per byte. An access ends with PSLVERR, and
+changes nothing, when it meets one of the cases below, and a read that ends
+with PSLVERR returns zero.
 
 * The address is not in the map.
 * A write to a read-only register.
@@ -292,16 +331,30 @@ The register map is listed below. Reset values are given for a chip table
    0x100    UCODE[0..63] RW     0             [4:0] microcode word, at 0x100 + 4 x index
    ======== ============ ====== ============= =================================================
 
-START clears STATUS (except BUSY, which is set), ERROR, RESULT0, RESULT1,
-SPARE and the counters. A CMD write with both START and ABORT while idle
-starts a run and ignores ABORT. An ABORT write while idle has no effect and
-ends without error. FAIL_CNT counts the failing reads of every
-phase. SPARE holds the bad spares found by the last memory that ran spare
-passes. DONE and ERROR of IRQ_STATUS are set when a run
-ends and when it ends with an error, and ``irq_o`` is the OR of the enabled
-bits. The phase codes are 0 idle, 1 check, 2 select, 3 main, 4 spare A,
-5 spare B, 6 analyze, 7 repair (also while the signature waits), 8 verify,
-9 release. A fuse load does not change the phase.
+Bits not listed read as zero and ignore writes. START clears STATUS
+(except BUSY, which is set), ERROR, RESULT0, RESULT1, SPARE and the
+counters. A CMD write with both START and ABORT while idle starts a run and
+ignores ABORT. An ABORT write while idle has no effect and ends without
+error. An ABORT write while busy ends without error, and export and
+signature valid fall at the edge that ends its second access cycle, after
+any transfer at that edge.
+
+FAIL_CNT counts the failing reads of every phase as they leave the
+comparator, reads that retire after an abort included. REC_CNT and PART_CNT
+count a record when the exporter takes it from the CAM, before its nibbles
+are sent, so they include the records of a group cut by an abort. GRP_CNT
+counts a group when its last nibble is transferred. The counters are 32
+bits wide, stop at 0xFFFF_FFFF, and are final when DONE is set. SPARE holds
+the bad spares found by the last memory of the run that ran spare passes,
+and zero when none did. SIG0 and SIG1 take a signature at the edge at which it is offered and keep it
+through later runs until the next offer.
+
+DONE and ERROR of IRQ_STATUS are set when a run ends and when it ends with
+an error, one edge after DONE of STATUS. ``irq_o`` is the registered OR of
+the enabled bits and changes at the same edge as IRQ_STATUS and IRQ_EN. The
+phase codes are 0 idle, 1 check, 2 select, 3 main, 4 spare A, 5 spare B,
+6 analyze, 7 repair (also while the signature waits), 8 verify, 9 release.
+A fuse load does not change the phase.
 
 6.3 Microcode word
 ------------------
@@ -327,8 +380,10 @@ The microcode word is listed below.
 
 The stream carries one nibble per transfer. Bits leave in order, bit 0 of
 each nibble first. ``exp_first_o`` marks the first nibble of a group and
-``exp_last_o`` its final nibble. A receiver drops a group that has no last
-nibble when it sees the next first nibble.
+``exp_last_o`` its final nibble. Valid may stay low between the nibbles of
+a group, and both flags are low while valid is low. A receiver drops a
+group that has no last nibble when it sees the next first nibble, and the
+first nibble after a cut group has the first flag set.
 
 7.2 Layouts
 -----------
@@ -371,25 +426,44 @@ boundary.
 ====================
 
 The outcome of every pair of requests that can meet on one register,
-resource or address in the same cycle is listed below.
+resource or address in the same cycle, with cycles as defined in sections 2
+and 6.1, is listed below.
 
 .. table:: Meeting requests
 
-   ==================================================== =====================================================
+   ==================================================== ======================================================
    Requests                                             Outcome
-   ==================================================== =====================================================
+   ==================================================== ======================================================
    Start pin edge and START write in one cycle          One run starts; the write ends without error
-   Start pin edge and a configuration write together    The write is accepted and applies to the run
-   Start pin edge and an ABORT write in one cycle       The ABORT is ignored
+   Start pin edge and a configuration write together    The write is accepted and applies to the run. One
+                                                        cycle later it ends with PSLVERR (section 6.1)
+   Start pin edge and an ABORT write in one cycle       The ABORT is ignored. One cycle later it aborts the
+                                                        run before any memory is tested
+   Start pin edge and the run ending in the same cycle  The edge is ignored and no run starts
    START write and the run ending in the same cycle     The run is still busy: PSLVERR, no new run
-   ABORT write and the run ending in the same cycle     Order free: done is set either way, ABORTED may be 0
-   IRQ_STATUS clear and a new event in one cycle        The event wins, the bit stays set
-   STATUS read in the cycle done rises                  Order free: the read returns the old or new value
+   ABORT write and the run ending in the same cycle     The ABORT is ignored and ends without error, and the
+                                                        run ends with ABORTED clear. One cycle earlier the
+                                                        ABORT aborts the run
+   ABORT write while an abort is in progress            Ends without error and has no further effect
+   IRQ_STATUS clear and a new event in one cycle        The event wins, the bit stays set. The event cycle
+                                                        is the first cycle with DONE set
+   STATUS read in the cycle done rises                  In the run's last cycle the read returns BUSY set
+                                                        and DONE clear
+   Register read and an update of that register         The read returns the value before the update
    Fuse transfer and a start in one cycle               The repair load is sent before the run's selection
+   START write or pin edge while a fuse value is sent   The run starts after the REPAIR command
+   ABORT write while a fuse value is sent               The REPAIR command is sent. The ABORT has no effect,
+                                                        or aborts a run started meanwhile before any memory
+                                                        is tested
    Fuse transfer while a previous value is being sent   Not possible: fuse ready is low
    Repair load and a functional access in one cycle     The access uses the old repair value
    Functional access in test mode                       Ignored; the macro sees the test bus
+   Collar reset during a repair load to that collar     The load is lost (section 4) and must be sent again
    Controller reset during a repair load                The load either completes whole or does not happen
    Abort with export or signature ready held low        Valid falls without a transfer; group cut
+   Export or signature transfer and ABORT at one edge   The transfer happens, then valid falls (section
+                                                        6.2); the memory under test stays untested
+   Transfers held across a controller reset             None completes before the internal reset releases
+                                                        (section 2); the collars keep their repair values
    Two failing reads of one address in one element      One record, masks and syndromes ORed
-   ==================================================== =====================================================
+   ==================================================== ======================================================

@@ -626,7 +626,8 @@ Abort stops the run at an operation boundary, retires the reads in flight,
 drops the CAM contents, cuts the export group in flight and withdraws a
 pending signature offer, whatever the ready inputs do. A pause, the program
 check and the analysis stop at once. The memory in test and every later one
-stay untested. Done and the aborted flag are set, and busy falls, at most
+stay untested, and the memories released before the abort keep their
+results. Done and the aborted flag are set, and busy falls, at most
 24 cycles after the cycle in which the abort write completes.
 
 10.4 Requests that meet

@@ -98,7 +98,7 @@ module cm_mbist_collar
       mem_addr_o  = tbus_req_i.addr[AW-1:0];
       mem_wdata_o = tbus_req_i.data[W-1:0];
     end else begin
-      mem_ce_o    = func_ce_i;
+      mem_ce_o    = func_ce_i && rst_n;
       mem_we_o    = func_we_i;
       mem_addr_o  = func_addr_i;
       mem_wdata_o = func_wdata_i;
@@ -172,6 +172,7 @@ module cm_mbist_collar
              rst_ni && rst_n)
   `CM_ASSERT(a_bus_ignored_outside_test, !test_mode |-> mem_ce_o == func_ce_i, clk_i,
              rst_ni && rst_n)
+  `CM_ASSERT(a_func_ignored_in_reset, !rst_n |-> !mem_ce_o, clk_i, 1'b1)
   `CM_ASSERT(a_ret_own_read_only, ret_o != ret_i |-> $past(test_read, LAT), clk_i, rst_ni && rst_n)
   `CM_ASSERT(a_ret_zero_in_reset, !rst_n |-> ret_o == ret_i, clk_i, rst_ni)
   `CM_ASSERT(a_repair_on_load_only, $changed(repair_q) |-> $past(repair_load), clk_i,

@@ -12,6 +12,7 @@ module cm_mbist_rep
     // verilator lint_off SYNCASYNCNET
     input logic                       rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input logic                       start_i,
     input logic        [MEM_ID_W-1:0] mem_id_i,
     input cm_mem_cfg_t                mem_cfg_i,
 
@@ -107,12 +108,25 @@ module cm_mbist_rep
     end
   end
 
-  // Taken on every analysis result; the result is zero while there is none
+  // Spare health is cleared at start and taken when an analysis result
+  // appears. The analyzer holds its last result until the next memory starts,
+  // that is past the start of a new run, so only the first cycle counts.
+  logic result_present;
+  logic result_present_q;
+
+  assign result_present = result_i.repairable || result_i.needs_repair;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      health_q <= '0;
-    end else if (result_i.repairable || result_i.needs_repair) begin
-      health_q <= result_i.bad_spares;
+      result_present_q <= 1'b0;
+      health_q         <= '0;
+    end else begin
+      result_present_q <= result_present;
+      if (start_i) begin
+        health_q <= '0;
+      end else if (result_present && !result_present_q) begin
+        health_q <= result_i.bad_spares;
+      end
     end
   end
 

@@ -301,6 +301,7 @@ module cm_mbist_top
   cm_mbist_rep u_rep (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
+      .start_i       (start),
       .mem_id_i      (mem_id),
       .mem_cfg_i     (mem_cfg),
       .result_i      (bira_result),

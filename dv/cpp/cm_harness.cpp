@@ -888,7 +888,7 @@ void Harness::dpi_macro_cycle(unsigned id, bool ce, bool we, uint32_t addr, cons
       default: e_rep = col.func; break;
     }
   } else {
-    e_ce    = mon_func_ce;
+    e_ce    = mon_func_ce && !collar_reset;
     e_we    = mon_func_we;
     e_addr  = mon_func_addr & (c.words() - 1);
     e_wdata = masked(mon_func_wdata, c.width);
