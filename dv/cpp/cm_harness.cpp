@@ -974,16 +974,8 @@ using cm::current_harness;
 
 static cm::MemCfg cfg_from_dpi(svBit present, unsigned a, unsigned c, unsigned w, unsigned l,
                                unsigned s, svBit swap, unsigned rx, unsigned cx) {
-  cm::MemCfg e;
-  e.present   = present != 0;
-  e.addr_bits = a;
-  e.col_bits  = c;
-  e.width     = w;
-  e.latency   = l;
-  e.stages    = s;
-  e.row_swap  = swap != 0;
-  e.row_xor   = rx;
-  e.col_xor   = cx;
+  cm::MemCfg e = cm::mem_entry(a, c, w, l, s, swap != 0, rx, cx);
+  e.present    = present != 0;
   return e;
 }
 
