@@ -462,7 +462,8 @@ and 6.1, is listed below.
    Controller reset during a repair load                The load either completes whole or does not happen
    Abort with export or signature ready held low        Valid falls without a transfer; group cut
    Export or signature transfer and ABORT at one edge   The transfer happens, then valid falls (section
-                                                        6.2); the memory under test stays untested
+                                                        6.2). A memory whose signature is taken keeps its
+                                                        result, and the other memories stay untested
    Transfers held across a controller reset             None completes before the internal reset releases
                                                         (section 2); the collars keep their repair values
    Two failing reads of one address in one element      One record, masks and syndromes ORed

@@ -625,10 +625,13 @@ running on that memory sees the resulting fails and reports them.
 Abort stops the run at an operation boundary, retires the reads in flight,
 drops the CAM contents, cuts the export group in flight and withdraws a
 pending signature offer, whatever the ready inputs do. A pause, the program
-check and the analysis stop at once. The memory in test and every later one
-stay untested, and the memories released before the abort keep their
-results. Done and the aborted flag are set, and busy falls, at most
-24 cycles after the cycle in which the abort write completes.
+check and the analysis stop at once. The abort takes effect in the second
+access cycle of the ABORT write. It keeps the result of every memory that
+is in or past its release phase in that cycle, and of a memory whose
+signature is taken at the edge ending that cycle, because the fuse
+controller then holds the signature. The other memories stay untested. Done
+and the aborted flag are set, and busy falls, at most 24 cycles after the
+cycle in which the abort write completes.
 
 10.4 Requests that meet
 -----------------------

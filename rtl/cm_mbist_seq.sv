@@ -320,8 +320,13 @@ module cm_mbist_seq
       end
     end
 
+    // A memory whose signature has left for the fuse controller, at the abort
+    // edge or before, keeps the result that the signature carries
     if (abort_now && !fuse_state) begin
       state_d = ST_ABORT;
+      if (((state_q == ST_SIGNATURE) && sig_done_i) || (state_q == ST_RELEASE)) begin
+        result_d[mem_q] = mem_result_q;
+      end
     end else begin
       case (state_q)
         ST_IDLE: begin

@@ -1079,12 +1079,13 @@ void abort_in(Bench& b, unsigned phase, bool at_offer, uint64_t delay) {
   for (const ObsOp& o : b.ops) late += o.cycle > abort_at + 1;
   b.check(late == 0, "%zu operations issued more than one cycle after the abort", late);
 
-  // Earlier memories keep their results; the memory in test and later ones
-  // stay untested
+  // Earlier memories, and a memory already in its release phase, keep their
+  // results. The memory in test and later ones stay untested.
   const uint64_t res = t.result_o;
+  const bool kept    = phase == unsigned(Phase::RELEASE);
   for (unsigned m = 0; m < kNumMems; ++m) {
     const unsigned got = (res >> (2 * m)) & 3u;
-    const unsigned want = (phase != unsigned(Phase::CHECK) && m < abort_mem)
+    const unsigned want = (phase != unsigned(Phase::CHECK) && (m < abort_mem || (kept && m == abort_mem)))
                               ? unsigned(exp.mems[m].result)
                               : 0u;
     b.check(got == want, "memory %u result %u after abort, expected %u", m, got, want);
