@@ -94,6 +94,12 @@ Fault Fault::retention(const CellRef& v, int value) {
   return f;
 }
 
+Fault Fault::through_repair(const Fault& f) {
+  Fault l  = f;
+  l.latent = true;
+  return l;
+}
+
 static std::string cell_text(const CellRef& c) {
   char buf[64];
   if (c.spare_row >= 0)
@@ -123,6 +129,7 @@ std::string Fault::describe() const {
     default:
       break;
   }
+  if (latent) s += " latent";
   return s;
 }
 
@@ -189,6 +196,13 @@ void MacroModel::set_cell(const CellRef& c, bool v) {
 // =============================================================================
 void MacroModel::add_fault(const Fault& f) {
   const size_t vi = word_index(f.victim);
+  if (f.latent) {
+    if (f.type == FaultType::AF || f.type == FaultType::CF_IN || f.type == FaultType::CF_ID ||
+        f.type == FaultType::CF_ST)
+      word_index(f.aggressor);
+    latent_.push_back(f);
+    return;
+  }
   if (f.type != FaultType::AF && f.victim.bit >= bit_cols())
     throw std::out_of_range("MacroModel: victim bit");
   const size_t idx = faults_.size();
@@ -332,10 +346,25 @@ void MacroModel::write_word(const CellRef& loc, const Word& data) {
   apply_state_coupling();
 }
 
+// Latent faults wake in the order they were added
+void MacroModel::wake_latent() {
+  if (latent_.empty()) return;
+  if (repair_.same_effect(Repair{}) || repair_.same_effect(override_spare_a(cfg_)) ||
+      repair_.same_effect(override_spare_b(cfg_)))
+    return;
+  std::vector<Fault> wake;
+  wake.swap(latent_);
+  for (Fault& f : wake) {
+    f.latent = false;
+    add_fault(f);
+  }
+}
+
 // =============================================================================
 // Macro accesses
 // =============================================================================
 Word MacroModel::read(uint32_t laddr) {
+  wake_latent();
   ++reads_;
   idle_run_ = 0;
   bool and_read = false;
@@ -356,6 +385,7 @@ Word MacroModel::read(uint32_t laddr) {
 }
 
 void MacroModel::write(uint32_t laddr, const Word& data) {
+  wake_latent();
   ++writes_;
   idle_run_ = 0;
   bool and_read = false;

@@ -28,6 +28,9 @@
 //   DRF       Retention: the victim decays to value once the macro has seen
 //             64 consecutive idle cycles; any access ends a run of idle
 //             cycles, so a decay needs 64 idle cycles after the last write.
+// A latent fault of any type is inactive until the first read or write with
+// repair ports that are none of the test overrides NONE, SPARE_A and SPARE_B,
+// that is through a functional repair. It becomes active before that access.
 // A write first updates every written bit of the word (each through its own
 // stuck-at, transition and stuck-open faults), then applies the coupling
 // effects of the aggressor transitions it caused, in the order the faults
@@ -73,6 +76,7 @@ struct Fault {
   bool      agg_rise  = true;   // CF_IN, CF_ID: aggressor transition that acts
   int       agg_value = 1;      // CF_ST: aggressor state that forces the victim
   bool      af_map    = false;  // AF: true a maps to b, false a also goes to b
+  bool      latent    = false;  // inactive until an access through a functional repair
 
   static Fault stuck(const CellRef& v, int value);
   static Fault transition(const CellRef& v, bool up);
@@ -82,6 +86,7 @@ struct Fault {
   static Fault idempotent(const CellRef& agg, bool rise, const CellRef& v, int value);
   static Fault state(const CellRef& agg, int agg_value, const CellRef& v, int value);
   static Fault retention(const CellRef& v, int value);
+  static Fault through_repair(const Fault& f);      // the same fault, latent
   std::string describe() const;
 };
 
@@ -93,7 +98,8 @@ class MacroModel {
   MacroModel(const MemCfg& cfg, uint64_t seed);
 
   void add_fault(const Fault& f);
-  const std::vector<Fault>& faults() const { return faults_; }
+  const std::vector<Fault>& faults() const { return faults_; }   // active faults
+  size_t latent_faults() const { return latent_.size(); }
   void set_repair(const Repair& r);                  // state of the repair ports
   const Repair& repair() const { return repair_; }
 
@@ -127,6 +133,7 @@ class MacroModel {
   std::vector<CellRef> targets(const CellRef& loc, bool& and_read) const;
   void write_word(const CellRef& loc, const Word& data);
   void apply_state_coupling();
+  void wake_latent();
 
   MemCfg cfg_;
   Repair repair_;
@@ -134,6 +141,7 @@ class MacroModel {
   std::vector<uint64_t> array_;
   std::vector<uint8_t> sense_;                       // last value read per bit column
   std::vector<Fault> faults_;
+  std::vector<Fault> latent_;
   std::multimap<size_t, size_t> victim_index_;       // word index -> fault
   std::multimap<size_t, size_t> aggressor_index_;    // word index -> coupling fault
   std::vector<size_t> state_faults_;

@@ -973,4 +973,173 @@ CM_TEST(repair_wordline_bitline, kTestTable, 2'000'000) {
   check_repair_bound(h, out, 2);
 }
 
+// =============================================================================
+// Program check ahead of the mask, and unused argument bits
+// =============================================================================
+// A malformed program with an empty memory mask reports its program fault
+// alone, and a legal one with the same mask reports NO_MEMORY
+CM_TEST(ucode_malformed_empty_mask, kTestTable, 200'000) {
+  const char* files[] = {"bad_no_end.uc", "bad_read_first.uc", "bad_empty_elem.uc",
+                         "bad_long_elem.uc", "bad_pause_in_elem.uc", "only_end.uc"};
+  for (const char* f : files) {
+    rm::Program p;
+    std::string expect;
+    if (!load_case(h, f, p, &expect)) continue;
+    const rm::RunCfg cfg = store_cfg(0, p);
+    const Outcome out = march_run(h, cfg, {}, Options{false, false, 400});
+    const uint32_t want = expect == "OK" ? rm::kErrNoMemory : rm::error_from_name(expect);
+    h.check(out.exp.error == want, "%s: model 0x%x, file %s with an empty mask", f,
+            out.exp.error, expect.c_str());
+    h.expect_eq(out.error, out.exp.error, (std::string(f) + ": ERROR").c_str());
+    h.check(out.bus.empty() && out.selects == 0, "%s: no memory selected", f);
+    h.check((out.status & reg::ST_DONE) && !(out.status & reg::ST_GO) &&
+                !(out.status & reg::ST_BUSY),
+            "%s: STATUS 0x%08x", f, out.status);
+    h.check(out.result0 == 0 && out.result1 == 0, "%s: every memory untested", f);
+  }
+}
+
+// READ, WRITE and END words with their unused argument bits set run as the
+// same words without them
+CM_TEST(ucode_unused_arg_bits, kTestTable, 1'500'000) {
+  constexpr uint8_t kArg0 = 1u << 2;
+  constexpr uint8_t kArg1 = 1u << 3;
+  constexpr uint8_t kArg2 = 1u << 4;
+  const std::vector<uint8_t> clean = {
+      rm::uc_elem(false, false, false), rm::uc_write(0),
+      rm::uc_elem(false, false, false), rm::uc_read(0), rm::uc_write(1),
+      rm::uc_elem(false, false, true),
+      rm::uc_elem(true, true, false),   rm::uc_read(1), rm::uc_write(0), rm::uc_read(0),
+      rm::uc_elem(false, true, false),  rm::uc_read(0),
+      rm::uc_end()};
+  std::vector<uint8_t> noisy = clean;
+  const uint8_t noise[] = {kArg1, kArg2, kArg1 | kArg2};
+  unsigned k = 0;
+  for (uint8_t& w : noisy) {
+    const rm::UcCode code = rm::UcCode(w & 3u);
+    if (code == rm::UcCode::READ || code == rm::UcCode::WRITE) w |= noise[k++ % 3];
+    if (code == rm::UcCode::END) w |= kArg0 | kArg1 | kArg2;
+  }
+  rm::Program p{};
+  rm::Program q{};
+  std::copy(noisy.begin(), noisy.end(), p.begin());
+  std::copy(clean.begin(), clean.end(), q.begin());
+  const rm::ProgramCheck pc = rm::check_program(p);
+  const rm::ProgramCheck qc = rm::check_program(q);
+  h.check(pc.error == 0 && pc.algorithm.describe() == qc.algorithm.describe(),
+          "model: program with unused bits gives %s (0x%x), clean %s",
+          pc.algorithm.describe().c_str(), pc.error, qc.algorithm.describe().c_str());
+
+  const MemCfg& c0 = h.mem(0);
+  const MemCfg& c2 = h.mem(2);
+  const std::vector<Inject> faults = {
+      Inject{0, Fault::transition(cell(c0, 90, 0, 6), true)},
+      Inject{2, Fault::stuck(cell(c2, 14, 1, 33), 0)}};
+  const Outcome out = march_run(h, store_cfg((1u << 0) | (1u << 2), p, 80), faults);
+  h.check(out.exp.mems[0].main_fails > 0 && out.exp.mems[2].main_fails > 0,
+          "model sees both faults");
+  compare_all(h, out);
+}
+
+// =============================================================================
+// Verify passes that fail
+// =============================================================================
+// A stuck cell repaired by the analysis, and a second stuck cell that wakes
+// at the first access through a functional repair. The main and spare passes
+// pass over the second cell, the verify passes through the loaded repair see
+// it, and the memory fails with its repair offered in the signature and kept
+// in the collar.
+CM_TEST(repair_verify_fails, kTestTable, 3'000'000) {
+  for (unsigned mem : {0u, 2u}) {
+    const MemCfg& c     = h.mem(mem);
+    const uint32_t lrow = 33;
+    const uint32_t addr = c.laddr_of(lrow, 0);
+    const Inject repaired{mem, Fault::stuck(cell(c, lrow, 0, 4), 1)};
+    const Inject woken{mem, Fault::through_repair(Fault::stuck(cell(c, 100, 0, 6), 0))};
+    rm::RunCfg cfg = rom_cfg(1u << mem);
+    cfg.repair_en = true;
+    Options opt;
+    opt.compare_spare = true;
+    opt.compare_sig   = true;
+    const size_t sigs = h.sig_log().size();
+    const Outcome out = march_run(h, cfg, {repaired, woken}, opt);
+    const rm::MemRun& m = out.exp.mems[mem];
+
+    // The model sees the woken cell in the verify passes only
+    bool outside = false;
+    for (const rm::FailRead& f : m.fails)
+      outside |= f.run != rm::RunKind::VERIFY && f.laddr != addr;
+    h.check(!outside && m.main_fails > 0 && m.repair_loaded && m.verify_fails > 0 &&
+                m.result == rm::Result::FAIL && m.sig_offered &&
+                m.sig_status == rm::Result::FAIL,
+            "memory %u: model main %llu, verify %llu failing reads, result %s", mem,
+            (unsigned long long)m.main_fails, (unsigned long long)m.verify_fails,
+            rm::result_name(m.result));
+    compare_all(h, out, opt);
+    h.check(h.result(mem) == Result::FAIL && !(out.status & reg::ST_GO) && !h.go_pin(),
+            "memory %u: result %u, STATUS 0x%08x", mem, unsigned(h.result(mem)), out.status);
+
+    // Signature on the port: fail with the repair loaded
+    const uint64_t sig = uint64_t(mem) | (uint64_t(3) << 5) | (m.repair.pack() << 7);
+    h.check(h.sig_log().size() == sigs + 1 && h.sig_log().back().value == sig,
+            "memory %u: %zu signatures, last 0x%014llx, model 0x%014llx", mem,
+            h.sig_log().size() - sigs,
+            (unsigned long long)(h.sig_log().empty() ? 0 : h.sig_log().back().value),
+            (unsigned long long)sig);
+
+    // The collar keeps the repair: a functional write to the repaired row
+    // lands where the repair sends it and reads back
+    const Repair kept = h.collar_func_repair(mem);
+    h.check(kept.same_effect(m.repair), "memory %u: collar repair %s, model %s", mem,
+            kept.describe().c_str(), m.repair.describe().c_str());
+    CellRef base = cell(c, lrow, 0, 0);
+    if (kept.row_en[0] && kept.row[0] == base.prow)
+      base.spare_row = 0;
+    else if (kept.row_en[1] && kept.row[1] == base.prow)
+      base.spare_row = 1;
+    h.check(base.spare_row >= 0 || kept.io_en[0], "memory %u: repair misses row %u", mem, lrow);
+    for (unsigned round = 0; round < 2; ++round) {
+      const Word d = h.rng().word(c.width);
+      h.func_write(mem, addr, d);
+      h.cycle(1);
+      bool landed = true;
+      for (unsigned io = 0; io < c.width; ++io) {
+        CellRef x = base;
+        x.bit = io + unsigned(kept.io_en[0] && io >= kept.io_pos[0]) +
+                unsigned(kept.io_en[1] && io >= kept.io_pos[1]);
+        landed &= h.macro(mem).cell(x) == get_bit(d, io);
+      }
+      h.check(landed, "memory %u: write to row %u did not land as %s", mem, lrow,
+              kept.describe().c_str());
+      const Word back = h.func_read(mem, addr);
+      h.check(back == masked(d, c.width), "memory %u: read %s, wrote %s", mem,
+              to_hex(back, c.width).c_str(), to_hex(d, c.width).c_str());
+    }
+  }
+}
+
+// =============================================================================
+// Failing read count
+// =============================================================================
+// FAIL_CNT saturates at 2^32 - 1, out of reach of a simulated run. Every read
+// of memory 31 fails here: IO 0 stuck at 0 fails each r1, IO 15 stuck at 1
+// each r0 of the solid background, and IO 2^(k-1) stuck at 0 each r0 of
+// background k. The count of 102,400 is held to the model past 16 bits.
+CM_TEST(march_fail_count_past_16_bits, kTestTable, 1'500'000) {
+  const unsigned mem = 31;
+  const MemCfg& c    = h.mem(mem);
+  std::vector<Inject> faults;
+  for (uint32_t a = 0; a < c.words(); ++a) {
+    faults.push_back(Inject{mem, Fault::stuck(cell_of(c, a, 0), 0)});
+    faults.push_back(Inject{mem, Fault::stuck(cell_of(c, a, 15), 1)});
+    for (unsigned k = 1; k < c.backgrounds(); ++k)
+      faults.push_back(Inject{mem, Fault::stuck(cell_of(c, a, 1u << (k - 1)), 0)});
+  }
+  const Outcome out = march_run(h, rom_cfg(1u << mem), faults);
+  h.check(out.exp.fail_cnt == 10ull * c.backgrounds() * c.words() / 2,
+          "model counts %u failing reads, every read of the run", out.exp.fail_cnt);
+  h.check(out.exp.fail_cnt > 0xffffu, "model count past 16 bits");
+  compare_all(h, out);
+}
+
 }  // namespace

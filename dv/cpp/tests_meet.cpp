@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <memory>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vcm_tb_top.h"
@@ -72,8 +73,8 @@ rm::RunCfg run_cfg(uint32_t ctrl, uint32_t mask) {
 
 // Fresh arrays on the memories of touch, the same faults in the testbench
 // and the model, and the model's outcome of cfg from the collars' repairs
-rm::RunOutcome predict(Harness& h, const rm::RunCfg& cfg, uint32_t touch,
-                       const std::vector<StuckCell>& faults) {
+rm::RunOutcome predict_faults(Harness& h, const rm::RunCfg& cfg, uint32_t touch,
+                              const std::vector<std::pair<unsigned, Fault>>& faults) {
   ++serial;
   std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
   std::vector<MacroModel*> macros(kNumMems, nullptr);
@@ -84,16 +85,23 @@ rm::RunOutcome predict(Harness& h, const rm::RunCfg& cfg, uint32_t touch,
     own[id]    = std::make_unique<MacroModel>(h.mem(id), seed);
     macros[id] = own[id].get();
   }
-  for (const StuckCell& f : faults) {
-    const Fault fault = Fault::stuck(cell_of(h.mem(f.mem), f.laddr, f.io), f.value);
-    h.macro(f.mem).add_fault(fault);
-    if (own[f.mem]) own[f.mem]->add_fault(fault);
+  for (const auto& f : faults) {
+    h.macro(f.first).add_fault(f.second);
+    if (own[f.first]) own[f.first]->add_fault(f.second);
   }
   std::array<Repair, kNumMems> func{};
   for (unsigned id : h.present()) func[id] = h.collar_func_repair(id);
   rm::RunOutcome out = rm::RefModel(h.table()).run(cfg, macros, &func);
   out.func_repair = func;
   return out;
+}
+
+rm::RunOutcome predict(Harness& h, const rm::RunCfg& cfg, uint32_t touch,
+                       const std::vector<StuckCell>& faults) {
+  std::vector<std::pair<unsigned, Fault>> v;
+  for (const StuckCell& f : faults)
+    v.emplace_back(f.mem, Fault::stuck(cell_of(h.mem(f.mem), f.laddr, f.io), f.value));
+  return predict_faults(h, cfg, touch, v);
 }
 
 // Registers, pins and collars after a run that ended normally
@@ -112,6 +120,36 @@ void compare_outcome(Harness& h, const rm::RunOutcome& exp, const std::string& w
     h.check(h.collar_func_repair(id) == exp.func_repair[id],
             "%s: collar %u repair %s, model %s", what.c_str(), id,
             h.collar_func_repair(id).describe().c_str(), exp.func_repair[id].describe().c_str());
+}
+
+// Every controller operation of the run against the model's, with the idle
+// gaps before it inside the bounds of the model's schedule
+void compare_gaps(Harness& h, const rm::RunOutcome& exp, unsigned mem, const std::string& what) {
+  std::vector<BusOp> seen;
+  for (const BusOp& b : h.bus_log())
+    if (b.where < 0 && b.cmd != Cmd::IDLE) seen.push_back(b);
+  const std::vector<rm::BusOp>& ops = exp.mems[mem].ops;
+  h.check(seen.size() == ops.size(), "%s: %zu bus operations, model %zu", what.c_str(),
+          seen.size(), ops.size());
+  unsigned bad = 0;
+  uint64_t longest = 0;
+  for (size_t i = 0; i < std::min(seen.size(), ops.size()); ++i) {
+    const rm::BusOp& e = ops[i];
+    const bool same = seen[i].sel.mem_id == mem && unsigned(seen[i].cmd) == unsigned(e.kind) &&
+                      seen[i].addr == e.addr;
+    if (!same && bad++ < 3)
+      h.error("%s: bus operation %zu cmd %u addr 0x%x, model cmd %u addr 0x%x", what.c_str(), i,
+              unsigned(seen[i].cmd), seen[i].addr, unsigned(e.kind), e.addr);
+    if (i == 0 || e.kind == rm::BusKind::REPAIR || e.op.phase_first) continue;
+    const uint64_t gap = seen[i].cycle - seen[i - 1].cycle - 1;
+    longest = std::max(longest, gap);
+    if ((gap < e.op.gap_min || gap > e.op.gap_max) && bad++ < 3)
+      h.error("%s: %llu idle cycles before bus operation %zu, model %llu..%llu (pause %llu)",
+              what.c_str(), (unsigned long long)gap, i, (unsigned long long)e.op.gap_min,
+              (unsigned long long)e.op.gap_max, (unsigned long long)e.op.pause_before);
+  }
+  h.check(bad == 0, "%s: %u bus operations or gaps differ from the model, longest gap %llu",
+          what.c_str(), bad, (unsigned long long)longest);
 }
 
 // =============================================================================
@@ -773,5 +811,53 @@ CM_TEST(meet_pin_edge_ucode_write, kTestTable, 3'000'000) {
       h.check(m.write.err && err == 0, "offset %d: write while busy applied (ERROR 0x%x)", offset,
               err);
     }
+  }
+}
+
+// A PAUSE_LEN write meeting the pin edge. A retention cell of memory 0 decays
+// in a pause of 300 cycles and not in one of 40, so the pause that applies
+// shows in the result as well as in the idle gaps of the run.
+CM_TEST(meet_pin_edge_pause_len_write, kTestTable, 3'000'000) {
+  const uint32_t mask      = 1u << 0;
+  const uint32_t ctrl      = reg::CTRL_ALG;
+  const uint32_t old_pause = 40;
+  const uint32_t new_pause = 300;
+  const std::vector<uint32_t> program = {
+      uc_elem(false, false), uc_write(false), uc_elem(false, false, true),
+      uc_elem(false, false), uc_read(false),  uc_write(true),
+      uc_elem(false, false, true), uc_elem(true, false), uc_read(true),
+      uc_end()};
+  const Fault decay = Fault::retention(cell_of(h.mem(0), 0x2c, 3), 1);
+
+  for (int offset = -1; offset <= 1; ++offset) {
+    const bool applies = offset <= 0;
+    h.load_ucode(program);
+    h.configure(ctrl, mask, old_pause);
+    rm::RunCfg cfg = run_cfg(ctrl, mask);
+    cfg.pause_len  = applies ? new_pause : old_pause;
+    for (size_t i = 0; i < program.size(); ++i) cfg.ucode[i] = uint8_t(program[i]);
+    const rm::RunOutcome exp = predict_faults(h, cfg, mask, {{0u, decay}});
+    h.check(exp.mems[0].result == (applies ? rm::Result::FAIL : rm::Result::PASS),
+            "%s: model result %s", label("PAUSE_LEN", offset, "retention cell").c_str(),
+            rm::result_name(exp.mems[0].result));
+    const unsigned runs = h.done_rises();
+    h.clear_logs();
+
+    const Meeting m = write_meets_pin(h, offset, reg::PAUSE_LEN, new_pause);
+    if (applies)
+      h.check(!m.write.err, "%s", label("PAUSE_LEN", offset, "write ended with PSLVERR").c_str());
+    else
+      h.check(m.write.err, "%s",
+              label("PAUSE_LEN", offset, "write while busy ended without PSLVERR").c_str());
+    h.check(h.wait_run_end(h.run_cycles_bound(mask) + 64ull * new_pause) != 0, "%s",
+            label("PAUSE_LEN", offset, "run did not end").c_str());
+    h.cycle(40);
+    h.check(h.done_rises() == runs + 1 && h.done_pin(), "%s: %u runs",
+            label("PAUSE_LEN", offset, "one run expected").c_str(), h.done_rises() - runs);
+    const std::string what = label("PAUSE_LEN", offset, applies ? "new pause" : "old pause");
+    compare_outcome(h, exp, what);
+    compare_gaps(h, exp, 0, what);
+    h.expect_eq(h.rd(reg::PAUSE_LEN), applies ? new_pause : old_pause,
+                label("PAUSE_LEN", offset, "register after the run").c_str());
   }
 }

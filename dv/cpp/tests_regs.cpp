@@ -934,3 +934,69 @@ CM_TEST(chip_staged_memories_run, kChipTable, 400000) {
   h.expect_eq(h.rd(reg::FAIL_CNT), march_c_stuck_fails(h.mem(27), 21, 0), "FAIL_CNT");
   h.check(h.return_checks() > 50000 && h.port_checks() > 1000000, "monitors idle");
 }
+
+// =============================================================================
+// Fuse load and STATUS
+// =============================================================================
+// STATUS read in each cycle from one before the transfer of a fuse value to
+// two after its REPAIR command, after reset and after a failing run. The
+// phase stays idle, and busy, done, go and aborted keep their values.
+CM_TEST(fuse_load_keeps_phase, kTestTable, 200000) {
+  const unsigned mem      = 2;
+  const MemCfg& c         = h.mem(mem);
+  const uint32_t run_bits = reg::ST_BUSY | reg::ST_DONE | reg::ST_GO | reg::ST_ABORTED;
+  for (unsigned round = 0; round < 2; ++round) {
+    if (round == 1) {
+      inject_stuck(h, 0, 0x21, 5, 1);
+      h.configure(0, 1u << 0);
+      h.start_measured();
+      h.check(h.wait_run_end(h.run_cycles_bound(1u << 0)) != 0, "run did not end");
+      h.cycle(20);
+    }
+    const uint32_t before = h.rd(reg::STATUS);
+    const uint32_t want   = round == 0 ? 0u : reg::ST_DONE;
+    h.check(reg::st_phase(before) == unsigned(Phase::IDLE) && (before & run_bits) == want,
+            "round %u: STATUS 0x%08x before the fuse loads", round, before);
+
+    std::vector<bool> seen(8, false);
+    for (int offset = -1; offset <= 5; ++offset) {
+      Repair r;
+      r.row_en[0] = true;
+      r.row[0]    = c.phys_row((11 * unsigned(offset + 2) + round) % c.rows());
+      r.io_en[0]  = true;
+      r.io_pos[0] = unsigned(offset + 1 + 4 * round);
+      h.cycle(8);
+
+      // The read takes STATUS at the end of the cycle before its completing edge
+      unsigned read = 0;
+      unsigned fuse = 0;
+      if (offset <= 1) {
+        read = h.apb_post_ending_at(h.now() + 4, false, reg::STATUS);
+        h.cycle(unsigned(1 - offset));
+        fuse = h.fuse_post(mem, r);
+      } else {
+        fuse = h.fuse_post(mem, r);
+        read = h.apb_post_ending_at(h.now() + 1 + unsigned(offset), false, reg::STATUS);
+      }
+      h.wait_apb(read);
+      h.check(h.wait_until([&h, fuse] { return h.fuse_txn(fuse).done; }, 16),
+              "round %u: fuse value not taken", round);
+      h.cycle(6);
+      const ApbResult& a = h.apb_result(read);
+      const long at      = long(a.end_cycle) - 1 - long(h.fuse_txn(fuse).accept_cycle);
+      if (at >= -1 && at <= 6) seen[size_t(at + 1)] = true;
+      h.check(!a.err && reg::st_phase(a.rdata) == unsigned(Phase::IDLE) &&
+                  (a.rdata & run_bits) == want,
+              "round %u: STATUS 0x%08x read %ld cycles after the fuse transfer, 0x%08x before",
+              round, a.rdata, at, before);
+      h.check(h.collar_func_repair(mem) == r, "round %u: collar %u repair %s, sent %s", round,
+              mem, h.collar_func_repair(mem).describe().c_str(), r.describe().c_str());
+    }
+    for (int at = -1; at <= 5; ++at)
+      h.check(seen[size_t(at + 1)], "round %u: no STATUS read %d cycles after a fuse transfer",
+              round, at);
+    const uint32_t after = h.rd(reg::STATUS);
+    h.check(reg::st_phase(after) == unsigned(Phase::IDLE) && (after & run_bits) == want,
+            "round %u: STATUS 0x%08x after the fuse loads", round, after);
+  }
+}
