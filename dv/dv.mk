@@ -23,6 +23,9 @@ DV_CHECK_SRC := $(DV_DIR)/formal/cm_cam_props.sv \
                 $(DV_DIR)/formal/cm_exp_props.sv \
                 $(DV_DIR)/formal/cm_exp_bind.sv
 
+# Testbench write access to the diagnosis counters
+DV_TB_VLT   := $(DV_DIR)/tb/cm_tb_backdoor.vlt
+
 DV_TB_SRC   := $(DV_DIR)/tb/cm_tb_cfg_pkg.sv \
                $(DV_DIR)/tb/cm_tb_macro.sv \
                $(DV_DIR)/tb/cm_tb_chain.sv \
@@ -42,7 +45,7 @@ DV_CPP_INC   = -I$(abspath $(DV_DIR)/cpp) -I$(abspath $(DV_DIR)/model)
 DV_VFLAGS    = --cc --exe --build -j $(DV_JOBS) \
                --top-module cm_tb_top --prefix Vcm_tb_top \
                --assert --x-assign unique --x-initial unique \
-               -I$(DV_RTL_DIR) $(wildcard $(DV_RTL_DIR)/cm_lint_waivers.vlt) \
+               -I$(DV_RTL_DIR) $(wildcard $(DV_RTL_DIR)/cm_lint_waivers.vlt) $(DV_TB_VLT) \
                -CFLAGS "-O2 -std=c++17 $(DV_CPP_INC)" \
                -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 
@@ -54,13 +57,13 @@ DV_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(DV_SEED)
 DV_TEST_BIN := $(DV_BUILD)/test/Vcm_tb_top
 DV_CHIP_BIN := $(DV_BUILD)/chip/Vcm_tb_top
 
-$(DV_TEST_BIN): $(DV_RTL_LIST) $(DV_RTL_SRC) $(DV_TB_SRC) $(DV_CPP_SRC) $(wildcard $(DV_DIR)/cpp/*.h) \
+$(DV_TEST_BIN): $(DV_RTL_LIST) $(DV_RTL_SRC) $(DV_TB_SRC) $(DV_TB_VLT) $(DV_CPP_SRC) $(wildcard $(DV_DIR)/cpp/*.h) \
                 $(wildcard $(DV_DIR)/model/*.h) $(DV_RTL_DIR)/cm_assert.svh
 	@mkdir -p $(DV_BUILD)/test
 	$(VERILATOR) $(DV_VFLAGS) -GTABLE_SEL=0 -CFLAGS -DCM_TABLE_SEL=0 \
 	  --Mdir $(DV_BUILD)/test $(DV_RTL_SRC) $(DV_TB_SRC) $(abspath $(DV_CPP_SRC))
 
-$(DV_CHIP_BIN): $(DV_RTL_LIST) $(DV_RTL_SRC) $(DV_TB_SRC) $(DV_CPP_SRC) $(wildcard $(DV_DIR)/cpp/*.h) \
+$(DV_CHIP_BIN): $(DV_RTL_LIST) $(DV_RTL_SRC) $(DV_TB_SRC) $(DV_TB_VLT) $(DV_CPP_SRC) $(wildcard $(DV_DIR)/cpp/*.h) \
                 $(wildcard $(DV_DIR)/model/*.h) $(DV_RTL_DIR)/cm_assert.svh
 	@mkdir -p $(DV_BUILD)/chip
 	$(VERILATOR) $(DV_VFLAGS) -GTABLE_SEL=1 -CFLAGS -DCM_TABLE_SEL=1 \
@@ -138,6 +141,26 @@ dv-seq: $(DV_SEQ_BIN)
 
 dv-build: $(DV_SEQ_BIN) $(DV_MODEL_CHECK)
 dv-test: dv-model-check dv-seq
+
+# =============================================================================
+# Register header, compiled as C and as C++ and held to the register map
+# =============================================================================
+DV_HDR_CC    ?= gcc
+DV_HDR_CXX   ?= g++
+DV_HDR_CHECK := $(DV_DIR)/cpp/cm_regs_header_check.c
+DV_HDR_DEPS  := $(DV_HDR_CHECK) $(DV_DIR)/../sw/cm_mbist_regs.h
+DV_HDR_FLAGS := -Wall -Wextra -Werror -I$(DV_DIR)/../sw
+
+.PHONY: dv-header-check
+
+dv-header-check: $(DV_HDR_DEPS)
+	@mkdir -p $(DV_BUILD)
+	$(DV_HDR_CC) -std=c11 $(DV_HDR_FLAGS) -o $(DV_BUILD)/cm_regs_header_c $(DV_HDR_CHECK)
+	$(DV_HDR_CXX) -x c++ -std=c++17 $(DV_HDR_FLAGS) -o $(DV_BUILD)/cm_regs_header_cxx $(DV_HDR_CHECK)
+	$(DV_BUILD)/cm_regs_header_c
+	$(DV_BUILD)/cm_regs_header_cxx
+
+test: dv-header-check
 
 # =============================================================================
 # Single binaries, for the mutant runs

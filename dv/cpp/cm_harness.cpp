@@ -4,6 +4,7 @@
 
 #include "cm_harness.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -11,6 +12,7 @@
 #include "Vcm_tb_top__Dpi.h"
 #include "svdpi.h"
 #include "verilated.h"
+#include "verilated_syms.h"
 
 namespace cm {
 
@@ -347,6 +349,8 @@ void Harness::sample_phase() {
     FuseTxn& f      = fuse_txn_[fuse_queue_.front()];
     f.done          = true;
     f.accept_cycle  = cycle_;
+    fuse_sel_at_    = cycle_ + 2;
+    fuse_sel_mem_   = f.mem;
     fuse_queue_.pop_front();
   }
 
@@ -409,6 +413,9 @@ void Harness::sample_phase() {
     op.data  = get_word(top_->tbus_req_o, 0);
     bus_log_.push_back(op);
   }
+
+  if (checks_on_) check_bus_fields();
+  prev_sel_ = top_->tbus_sel_o;
 
   // Return channel: the OR of the reads due in this cycle, zero otherwise
   Word expected = zero_word();
@@ -484,6 +491,43 @@ void Harness::falling_edge() {
 // =============================================================================
 // Selection monitor
 // =============================================================================
+// Request fields in every cycle, and the selection in reset and while done is
+// high, where no run is in progress. A READ must carry a background word of
+// the memory, or its inverse, in the used bits.
+void Harness::check_bus_fields() {
+  ++field_checks_;
+  const unsigned cmd  = unsigned(get_field(top_->tbus_req_o, 270, 2));
+  const uint32_t addr = uint32_t(get_field(top_->tbus_req_o, 256, 14));
+  const Word data     = get_word(top_->tbus_req_o, 0);
+  const Sel sel       = Sel::from_bits(top_->tbus_sel_o);
+  std::string bad;
+  if (cmd == unsigned(Cmd::IDLE) && (addr != 0 || !is_zero(data))) bad = "IDLE with address or data";
+  if (cmd == unsigned(Cmd::REPAIR) && (addr != 0 || data != masked(data, kRepairW)))
+    bad = "REPAIR with address or data above the repair value";
+  if (cmd == unsigned(Cmd::READ) && sel.mem_id < kNumMems && mem(sel.mem_id).present) {
+    if (expected_words_.empty()) expected_words_.resize(kNumMems);
+    std::vector<Word>& set = expected_words_[sel.mem_id];
+    const unsigned w = mem(sel.mem_id).width;
+    if (set.empty())
+      for (unsigned k = 0; k < mem(sel.mem_id).backgrounds(); ++k) {
+        set.push_back(masked(background(k, w), w));
+        set.push_back(invert_word(masked(background(k, w), w), w));
+      }
+    if (std::find(set.begin(), set.end(), masked(data, w)) == set.end())
+      bad = "READ whose data is no background word";
+  }
+  if (!rst_s2_ && (top_->tbus_sel_o != 0 || cmd != 0)) bad = "selection or request in reset";
+  if (rst_s2_ && top_->done_o) {
+    const unsigned last = Sel::from_bits(prev_sel_).mem_id;
+    const unsigned want = cycle_ == fuse_sel_at_ ? fuse_sel_mem_ : last;
+    if (sel.test_en || sel.ovr != 0 || sel.mem_id != want) bad = "selection outside a run";
+  }
+  if (bad.empty() || field_errors_ >= kMaxPortMessages) return;
+  ++field_errors_;
+  error("bus: %s: sel 0x%02x (previous 0x%02x) cmd %u addr 0x%x data %s", bad.c_str(),
+        unsigned(top_->tbus_sel_o), prev_sel_, cmd, addr, to_hex(data, 64).c_str());
+}
+
 void Harness::capture_sel() {
   sel_seen_ = top_->tbus_sel_o;
   seg_sel_seen_.resize(kNumMems);
@@ -766,6 +810,32 @@ uint64_t Harness::run_cycles_bound(uint32_t mem_en) const {
     n += 4ull * c.backgrounds() * (10ull * c.words() + 64) + 256;
   }
   return n;
+}
+
+// The register's flop is public and writable in the testbench build only.
+// The write lands between edges, so the next rising edge starts from it. The
+// register's hold assertion sees the load as a change without enable, so the
+// assertions are off for that one edge, and the call returns after it.
+void Harness::deposit_counter(unsigned index, uint32_t value) {
+  const std::string suffix = ".u_regs.g_count[" + std::to_string(index) + "].u_count";
+  const VerilatedScopeNameMap* scopes = ctx_->scopeNameMap();
+  const VerilatedVar* var = nullptr;
+  if (scopes)
+    for (const auto& kv : *scopes) {
+      const std::string name = kv.first;
+      if (name.size() >= suffix.size() &&
+          name.compare(name.size() - suffix.size(), suffix.size(), suffix) == 0)
+        var = kv.second->varFind("value_q");
+    }
+  if (!check(var && var->datap() && var->entSize() == sizeof(uint32_t),
+             "counter %u: no writable 32-bit value_q in the build", index))
+    return;
+  *static_cast<uint32_t*>(var->datap()) = value;
+  top_->eval();
+  const bool asserts = ctx_->assertOn();
+  ctx_->assertOn(false);
+  cycle();
+  ctx_->assertOn(asserts);
 }
 
 uint64_t Harness::start_measured() {

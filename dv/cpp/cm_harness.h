@@ -260,6 +260,7 @@ class Harness {
   uint64_t sel_checks() const { return sel_checks_; }
   uint64_t port_checks() const { return port_checks_; }
   uint64_t return_checks() const { return return_checks_; }
+  uint64_t field_checks() const { return field_checks_; }   // request fields, idle selection
   unsigned done_rises() const { return done_rises_; }
   unsigned test_selects() const { return test_selects_; }   // controller test_en rising edges
   // Called in every cycle before the rising edge, with the outputs of that cycle
@@ -284,6 +285,9 @@ class Harness {
   unsigned apb_post_ending_at(uint64_t end_cycle, bool write, uint32_t addr, uint32_t data = 0,
                               unsigned strb = 0xf);
   void wait_apb(unsigned id);
+  // Backdoor load of a diagnosis counter (0 FAIL_CNT, 1 REC_CNT, 2 PART_CNT,
+  // 3 GRP_CNT) before the next rising edge; returns after that edge
+  void deposit_counter(unsigned index, uint32_t value);
 
   // Checks
   bool check(bool cond, const char* fmt, ...) __attribute__((format(printf, 3, 4)));
@@ -420,6 +424,15 @@ class Harness {
   bool test_en_seen_ = false;
   unsigned traffic_pct_ = 0;
   uint32_t traffic_mask_ = 0;
+
+  // Bus fields and the selection outside a run
+  unsigned prev_sel_ = 0;
+  uint64_t fuse_sel_at_ = ~uint64_t{0};
+  unsigned fuse_sel_mem_ = 0;
+  unsigned field_errors_ = 0;
+  uint64_t field_checks_ = 0;
+  std::vector<std::vector<Word>> expected_words_;
+  void check_bus_fields();
 
   // Checks
   unsigned checks_ = 0;
