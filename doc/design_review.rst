@@ -353,3 +353,52 @@ resets through these changes, and found the faults below.
      - Low
      - The landing edge is stated in the specification, an assertion flags a store write landing during the check, and the case is tested at three offsets.
      - ``meet_pin_edge_ucode_write``, assertion ``a_no_landing_in_check``
+
+9 Findings of the release read-through
+======================================
+
+Before the release the interface was read against the specification port by
+port, with every pair of requests that can meet on one register, resource or
+address worked through, and a random stress test with aborts, controller and
+collar resets, stalls and unrepairable maps was run on many seeds against the
+reference model. The faults found are listed below.
+
+.. list-table:: Release findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A run with spare passes left SPARE at 0x6. START of a fault-free run on another memory did not clear it, because the repair unit took the analyzer's result, which is held until the next memory starts, again after the start.
+     - Medium
+     - START clears the spare health, which is taken only in the first cycle of an analysis result.
+     - ``regs_spare_cleared_by_start``, ``stress_spare_cleared_by_start``
+   * - E2
+     - A collar in reset passed functional accesses to the macro with its repair register cleared, so a write to a repaired row went to the faulty row, against the rule that no port accepts a transfer while the logic behind it is in reset.
+     - Medium
+     - The macro is not enabled by a functional access while the collar's internal reset is active.
+     - ``reset_collar_func_access_ignored``, assertion ``a_func_ignored_in_reset``
+   * - E3
+     - An abort taking effect in the release phase of a repaired memory, or at the edge at which its signature was taken, left the memory untested while the fuse controller held its signature.
+     - Medium
+     - An abort keeps the result of a memory in its release phase and of a memory whose signature is taken at the abort edge.
+     - ``meet_abort_and_signature_transfer``, ``meet_abort_write_in_last_cycle``, ``stress_abort_in_release``, sequencer bench ``abort_release``
+   * - E4
+     - A bus stage reset alone would zero the return data in flight, drop a REPAIR passing a request stage without notice, and release its selection together with a READ or WRITE.
+     - Low
+     - None in the design. The stage's reset input is the controller reset, as the interface states.
+     - ``reset_between_edges``
+   * - E5
+     - An ABORT in the run's last cycle and a STATUS read in that cycle were given as order free, the counters had no stated width or limit, and the selection and request fields outside READ and WRITE were not stated, so no checker could be written for them.
+     - Low
+     - Each outcome is stated to the cycle, the counters are 32 bits and stop at 0xFFFF_FFFF, and the harness checks the request fields and the idle selection in every cycle.
+     - ``meet_abort_write_in_last_cycle``, ``meet_status_read_in_last_cycle``, ``counters_saturate_backdoor``, ``bus_request_fields_and_idle_selection``
+   * - E6
+     - Reads in flight were asserted against 11, the bound of the longest round trip, so a memory with a short round trip could exceed its own bound of D + 2 unseen.
+     - Low
+     - Reads in flight are asserted against D + 2 of the memory under test.
+     - Assertion ``a_inflight_round_trip`` in every top-level test

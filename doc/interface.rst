@@ -454,7 +454,8 @@ and 6.1, is listed below.
    START write or pin edge while a fuse value is sent   The run starts after the REPAIR command
    ABORT write while a fuse value is sent               The REPAIR command is sent. The ABORT has no effect,
                                                         or aborts a run started meanwhile before any memory
-                                                        is tested
+                                                        is tested. The first memory's selection can still
+                                                        reach the bus, with no READ or WRITE
    Fuse transfer while a previous value is being sent   Not possible: fuse ready is low
    Repair load and a functional access in one cycle     The access uses the old repair value
    Functional access in test mode                       Ignored; the macro sees the test bus

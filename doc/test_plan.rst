@@ -18,10 +18,12 @@ cycle it checks the APB wait state, the outputs in reset, the selection, the
 collar macro ports and the return channel against its models, and any
 assertion fails the test. The macro model injects stuck-at, transition,
 stuck-open, address-decoder, inversion, idempotent and state coupling, and
-retention faults (decay after 64 idle cycles) on normal and spare cells. The
-reference model, written from the specification, runs each configuration on
-a copy of the macros and predicts each bus operation and idle gap, each
-read, the registers, the signatures and the stream. A decoder, an invariant
+retention faults (decay after 64 idle cycles) on normal and spare cells.
+Any of these faults can be latent, in which case it stays inactive until the
+first access through a functional repair. The reference model, written from
+the specification, runs each configuration on a copy of the macros and
+predicts each bus operation and idle gap, each read, the registers, the
+signatures and the stream. A decoder, an invariant
 checker and a dictionary analyzer turn the stream back into records and
 fault maps, and the analyzer bench holds each result against an exhaustive
 allocator. Runs start from random initial state (``+verilator+rand+reset+2``)
@@ -64,6 +66,7 @@ bira:    Analyzer and repair unit bench, 10,000 random maps         make bira
 model:   Reference model self-check                                 make dv-model-check
 decode:  Self-check of the diagnosis model, decoder and dictionary  make diag-check
 macro:   Behavioural macro self-check                               make dv-macro-check
+header:  C register header built as C and C++, against the map      make dv-header-check
 ratio    Compression ratio bench on three 128 Kb memories           make ratio
 formal:  SymbiYosys proofs, by file and task                        make formal
 gl:      Controller netlist in the harness, and from X in Icarus    make gl-test, make gl-x
@@ -80,8 +83,9 @@ Spec. Rule or feature                          Tests
 S2.1  Start on a pin edge or START while idle  pins_start_production_run, regs_start_with_abort_while_idle, seq:second_run
 S2.1  Configuration sampled at start           seq:config_sampled_at_start, regs_busy_errors
 S2.1  Reset values run the production March C- regs_reset_values, pins_start_production_run, gl:gl_march_production
-S2.1  Malformed program ends the run untested  ucode_malformed, seq:program_errors
-S2.1  Empty memory mask gives NO_MEMORY        irq_done_and_error, regs_start_clears_status, seq:no_memory
+S2.1  Malformed program ends the run untested  ucode_malformed, ucode_malformed_empty_mask, seq:program_errors
+S2.1  Empty memory mask gives NO_MEMORY        irq_done_and_error, regs_start_clears_status, ucode_malformed_empty_mask,
+                                               seq:no_memory
 S2.1  Mode changes only the diagnosis          seq:analysis_mode_stream, diag_production_no_export, export_stream_framing
 S2.2  Memory order, phase and CUR_MEM          regs_status_progress, abort_each_phase_24_cycles, seq:status_select_phase,
                                                seq:repair_flow
@@ -111,10 +115,14 @@ S3.2  Read credit, fault-free runs never held  seq:credit_all_phases, seq:credit
 S3.3  Legal programs, 64 words, 33 elements    ucode_march_c_minus, ucode_elem_8_ops, ucode_only_end, ucode_largest_program,
                                                ucode_many_pauses, seq:store_programs, model:program_files
 S3.3  Program check causes and duration        ucode_malformed, seq:program_errors, model:program_check
+S3.3  Program check ahead of the memory mask   ucode_malformed_empty_mask
+S3.3  Unused argument bits ignored             ucode_unused_arg_bits
 S4    Backgrounds, B = ceil(log2 W) + 1        model-compared runs, chip:march_cycle_bounds
 S5.1  Latency, bus stages, back-to-back reads  march_latency_1, march_latency_2, march_latency_3, ucode_double_read,
                                                chip:march_stage, chip:chip_staged_memories_run
 S5.1  Idle cycle around a selection change     model-compared runs, assertion a_sel_change_idle
+I3.1  Idle selection outside a run, 0 at reset harness check in each test, bus_request_fields_and_idle_selection
+I3.2  Request fields of each command           harness check in each test, bus_request_fields_and_idle_selection
 S9    Fault-analysis algorithm                 ucode_fault_analysis, model:program_files
 ===== ======================================== ==============================================================================
 
@@ -210,12 +218,14 @@ S8.4  Repair value and IO shift encoding       bira maps, macro:repair, repair_s
 S8.4  Signature only after a repair need       signature_offered_for_repair_only, reset_held_signature_offer,
                                                bira:signature_ready_first, bira:signature_ready_late,
                                                bira:signature_unrepairable, seq:repair_flow
-S2.2  Unrepairable or failed verify gives fail seq:verify_fails, seq:repair_unrepairable_zero_delay,
-                                               bira:signature_verify_failed
+S2.2  Unrepairable or failed verify gives fail repair_verify_fails, seq:verify_fails,
+                                               seq:repair_unrepairable_zero_delay, bira:signature_verify_failed
 S5.2  Repair register kept until collar reset  reset_repair_survives_run_abort_reset, reset_collar_mid_run
+S8.4  Repair kept after a failed verify        repair_verify_fails
 S5.2  Functional bypass, ignored in test mode  func_traffic_during_run, collar port check
 I2    Fuse port rate and load timing           fuse_load_back_to_back, fuse_load_waits_for_run, fuse_load_meets_start,
                                                chip:chip_fuse_repair_landing
+I2    Fuse value for an absent memory, idle    fuse_load_idle_and_absent_memory
 ===== ======================================== ==============================================================================
 
 2.8 Reset, abort and errors
@@ -234,7 +244,9 @@ S10.1 Ports quiet in reset                     harness check in each test, reset
 S10.1 Reset during export cuts the group       diag_reset_during_export, reset_held_export_nibble
 S10.1 Analyzer reset in mid-traffic            bira:reset_mid_traffic, bira:reset_with_signature_pending
 I2    Start pin held high through reset        reset_start_pin_held
+I2    Pin edge only after a low sample         pins_start_edge_after_reset
 S10.2 Collar reset alone in mid-run            reset_collar_mid_run, reset_between_edges
+I4    No functional access in collar reset     reset_collar_func_access_ignored, collar port check
 S10.3 Abort in each phase within 24 cycles     abort_each_phase_24_cycles, cov_abort_sweep_during_export, seq:abort_check,
                                                seq:abort_select, seq:abort_main, seq:abort_spare_a, seq:abort_spare_b,
                                                seq:abort_analyze, seq:abort_repair, seq:abort_verify, seq:abort_release,
@@ -244,6 +256,7 @@ S10.3 Failing read in flight at an abort       diag_abort_failing_read_in_flight
 S10.3 Abort cuts export, withdraws signature   export_cut_by_abort, signature_withdrawn_by_abort,
                                                diag_abort_ready_low_mid_group, bira:signature_abort
 I6.1  ABORT while idle                         regs_abort_while_idle
+I6.2  Valid falls at the ABORT's second edge   meet_abort_and_signature_transfer, meet_abort_and_export_transfer
 ===== ======================================== ==============================================================================
 
 2.9 Register port
@@ -257,16 +270,22 @@ Spec. Rule or feature                          Tests
 I6.1  One wait state, PPROT ignored            harness check of each transfer
 I6.1  Byte strobes, address bits 1:0 ignored   regs_write_strobes, regs_low_address_bits_ignored
 I6.1  PSLVERR cases                            regs_unmapped_errors, regs_read_only_errors, regs_busy_errors
+I6.1  A read with PSLVERR returns zero         regs_error_read_returns_zero
+I6.1  Interrupt one edge after STATUS, ERROR   irq_one_edge_after_status
 I6.2  Reset values and ID                      regs_reset_values, gl:gl_march_production
 I6.2  Read-write fields, microcode store, CMD  regs_rw_fields
-I6.2  START clears the run state               regs_start_clears_status
+I6.2  START clears the run state               regs_start_clears_status, regs_spare_cleared_by_start
 I6.2  STATUS phase codes and CUR_MEM           regs_status_progress, abort_each_phase_24_cycles
+I6.2  A fuse load leaves the phase unchanged   fuse_load_keeps_phase
 I6.2  IRQ_EN, IRQ_STATUS and irq_o             irq_done_and_error
 I6.2  FAIL_CNT and SPARE                       pins_go_low_on_fail, regs_start_clears_status, march_spare_register,
-                                               model-compared runs
-I6.2  REC_CNT, PART_CNT and GRP_CNT            diagnosis runs, ratio, export_stream_framing
+                                               march_fail_count_past_16_bits, model-compared runs
+I6.2  REC_CNT, PART_CNT and GRP_CNT            diagnosis runs, ratio, export_stream_framing, abort_counts_cut_group
+I6.2  Counters stop at 0xFFFF_FFFF             counters_saturate_backdoor (preloaded by the testbench backdoor)
+I6.2  FAIL_CNT of reads retiring after abort   abort_fail_count_reads_in_flight, abort_counts_cut_group
 I6.2  SIG0 and SIG1                            signature_offered_for_repair_only, repair_single_cell,
-                                               repair_wordline_bitline, repair_unrepairable_columns
+                                               repair_wordline_bitline, repair_unrepairable_columns, repair_verify_fails
+I6.2  Register header offsets and fields       header:cm_regs_header_check
 ===== ======================================== ==============================================================================
 
 2.10 Meeting rules
@@ -280,19 +299,25 @@ Requests                                             Tests
 ==================================================== ========================================================================
 Start pin edge and START write in one cycle          meet_start_pin_and_write, meet_pin_edge_start_write
 Start pin edge and a configuration write             meet_pin_edge_ctrl_write, meet_pin_edge_mem_en_write,
-                                                     meet_pin_edge_ucode_write
+                                                     meet_pin_edge_pause_len_write, meet_pin_edge_ucode_write
 Start pin edge and an ABORT write in one cycle       meet_pin_edge_abort_write
 START write and the run ending in the same cycle     meet_start_write_and_run_end
-ABORT write and the run ending in the same cycle     meet_abort_write_and_run_end
+Start pin edge and the run ending in the same cycle  meet_pin_edge_and_run_end
+ABORT write and the run ending in the same cycle     meet_abort_write_and_run_end, meet_abort_write_in_last_cycle
+ABORT write while an abort is in progress            meet_abort_during_abort
 IRQ_STATUS clear and a new event in one cycle        meet_irq_clear_and_event
-STATUS read in the cycle done rises                  meet_status_read_and_done
+STATUS read in the cycle done rises                  meet_status_read_and_done, meet_status_read_in_last_cycle
+Register read and an update of that register         meet_status_read_in_last_cycle, irq_one_edge_after_status
 Fuse transfer and a start in one cycle               fuse_load_meets_start
+ABORT write while a fuse value is sent               meet_abort_write_and_fuse_load
 Fuse transfer while a previous value is being sent   fuse_load_back_to_back
 Repair load and a functional access in one cycle     fuse_load_meets_func_access
 Functional access in test mode                       func_traffic_during_run
+Collar reset during a repair load to that collar     reset_collar_repair_load_lost
 Controller reset during a repair load                reset_during_repair_load
 Abort with export or signature ready held low        export_cut_by_abort, signature_withdrawn_by_abort,
                                                      diag_abort_ready_low_mid_group
+Export or signature transfer and ABORT at one edge   meet_abort_and_signature_transfer, meet_abort_and_export_transfer
 Two failing reads of one address in one element      diag_double_read_one_record
 Transfers held across a controller reset             reset_held_apb_access, reset_held_fuse_transfer,
                                                      reset_held_export_nibble, reset_held_signature_offer
@@ -360,7 +385,7 @@ cm_cam:order    5 on allocation order, nothing lost or duplicated      16 entrie
 cm_cam:records  6 on payload, allocation on a miss, unique open keys   16 entries            k-induction, depth 2
 cm_cam:reach    9 covers, full CAM, partial close, credit low, abort   16 entries            BMC cover, depth 24
 cm_exp:framing  6 on stream hold, first and last flags, group ends     W up to 256           PDR, unbounded
-cm_exp:progress Framing, record wait and group end wait                W up to 64            PDR, unbounded
+cm_exp:progress Framing, record wait and group end wait                W up to 128           PDR, unbounded
 cm_exp:reach    Each wait bound reached for 1 to 4 symbols, abort      W up to 32            BMC cover, depth 36
 cm_rf:equiv     Latch register file and flop twin agree at the ports   4 entries of 8 bits   BMC, depth 40 (20 cycles)
 =============== ====================================================== ===================== ==========================
@@ -370,24 +395,21 @@ cm_rf:equiv     Latch register file and flop twin agree at the ports   4 entries
 
 The features and rules below have no test, or are checked only in part.
 
-* A PAUSE_LEN write meeting the start pin edge (CTRL, MEM_EN and microcode
-  store writes are tested).
-* The program check ahead of the memory mask (a malformed program with an
-  empty mask reports the program fault alone), and the unused argument bits
-  of microcode words, are checked on the reference model only.
-* No test checks that a fuse load leaves the STATUS phase unchanged, and no
-  run reaches the saturation of FAIL_CNT, REC_CNT, PART_CNT or GRP_CNT.
-* No top-level test makes the verify passes fail on purpose. The fail
-  result and its signature are checked in the sequencer and analyzer benches
-  only, and the repair kept in the collar after a failed verify not at all.
-* Reads in flight are asserted against 11, not against D + 2 per memory.
-* Export progress is proved up to 64 bits, and checked against T(W) above
+* Export progress is proved up to 128 bits, and checked against T(W) above
   that in simulation only.
 * The register file test enable is tied low in the RTL, so it is checked
   only by ``cm_rf:equiv``.
 * Rules on the environment (reset pulses of 2 cycles or more, a running
   clock in reset, signature ready not waiting on a fuse transfer) are
   assumed, not tested.
-* No test compiles the C register header, and the gate-level runs are
-  outside ``make test`` and CI.
+* The gate-level runs are outside ``make test`` and CI, and run one
+  production scenario on two memories.
+* A collar reset that asserts at the edge ending a REPAIR cycle is not
+  observable from the ports, because the reset clears the register that the
+  REPAIR would load.
+* A group cut by an abort is tested only after the exporter has taken all
+  its records, so PART_CNT for records still in the CAM at the cut is not
+  checked.
+* The stress tests do not hold repaired memories to the cycle bound of a
+  memory with repair, which the repair tests check.
 
