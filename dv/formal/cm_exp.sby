@@ -3,7 +3,7 @@
 # =============================================================================
 
 # Framing is proved at the full width. The progress bounds are proved for
-# memories up to 64 bits wide (8 symbols), and shown tight up to 32 bits.
+# memories up to 128 bits wide (16 symbols), and shown tight up to 32 bits.
 
 [tasks]
 framing
@@ -24,7 +24,7 @@ reach: smtbmc bitwuzla
 
 [script]
 framing: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
-progress: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal -G WIDTH_MAX=64 cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
+progress: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal -G WIDTH_MAX=128 cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
 reach: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal -G WIDTH_MAX=32 cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
 prep -top cm_exp_formal
 select -assert-none t:$dlatch t:$adlatch %u

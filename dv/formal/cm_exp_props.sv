@@ -11,7 +11,7 @@ module cm_exp_props
   import cm_mbist_pkg::*;
 #(
     // Widest memory held to the tight bound of the progress proof
-    parameter  int unsigned PROVED_WIDTH = 64,
+    parameter  int unsigned PROVED_WIDTH = 128,
     localparam int unsigned WAIT_W       = 8
 ) (
     input logic                       clk_i,
