@@ -5,8 +5,10 @@
 #pragma once
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <cstdio>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -45,6 +47,69 @@ inline ref::Element element(bool down, std::vector<ref::MarchOp> ops) {
 }
 
 inline CellRef at(const MemCfg& c, uint32_t laddr, unsigned io) { return cell_of(c, laddr, io); }
+
+// =============================================================================
+// Ready patterns
+// =============================================================================
+// Ready as stretches of cycles, each with the percentage of cycles in which
+// ready is high, repeated from the start of the run
+struct Stretch {
+  uint64_t cycles;
+  unsigned percent;
+};
+
+struct ReadyPattern {
+  std::vector<Stretch> stretches;
+
+  uint64_t period() const {
+    uint64_t n = 0;
+    for (const Stretch& s : stretches) n += s.cycles;
+    return std::max<uint64_t>(n, 1);
+  }
+
+  unsigned percent_at(uint64_t t) const {
+    uint64_t at = t % period();
+    for (const Stretch& s : stretches) {
+      if (at < s.cycles) return s.percent;
+      at -= s.cycles;
+    }
+    return 100;
+  }
+
+  // Ready cycles per period, at least one
+  uint64_t ready_cycles() const {
+    uint64_t n = 0;
+    for (const Stretch& s : stretches) n += s.cycles * s.percent / 100;
+    return std::max<uint64_t>(n, 1);
+  }
+
+  std::string describe() const {
+    std::string s;
+    for (const Stretch& x : stretches)
+      s += (s.empty() ? "" : " ") + std::to_string(x.cycles) + "@" + std::to_string(x.percent) +
+           "%";
+    return s;
+  }
+};
+
+// Stretches with percentages drawn from a table; stretches of ready low
+// take their length from the low range, the others from the high range
+struct StretchDraw {
+  std::vector<unsigned> percents;
+  uint64_t              low_min;
+  uint64_t              low_span;
+  uint64_t              high_min;
+  uint64_t              high_span;
+};
+
+inline void add_stretches(Rng& r, ReadyPattern& p, unsigned n, const StretchDraw& d) {
+  for (unsigned k = 0; k < n; ++k) {
+    const unsigned percent = d.percents[r.below(unsigned(d.percents.size()))];
+    const uint64_t cycles  = percent == 0 ? d.low_min + r.below(unsigned(d.low_span))
+                                          : d.high_min + r.below(unsigned(d.high_span));
+    p.stretches.push_back(Stretch{cycles, percent});
+  }
+}
 
 // =============================================================================
 // Stream capture
@@ -129,7 +194,9 @@ inline void check_quiet_after_done(Harness& h, const Capture& cap) {
   h.check(cap.nibbles.size() == before, "no transfer after done");
 }
 
-inline void read_run_regs(Harness& h, StreamRun& r) {
+// Registers common to every run record: StreamRun and the stress runs
+template <typename Run>
+inline void read_run_regs(Harness& h, Run& r) {
   r.status   = h.rd(reg::STATUS);
   r.result0  = h.rd(reg::RESULT0);
   r.result1  = h.rd(reg::RESULT1);
@@ -137,6 +204,77 @@ inline void read_run_regs(Harness& h, StreamRun& r) {
   r.rec_cnt  = h.rd(reg::REC_CNT);
   r.part_cnt = h.rd(reg::PART_CNT);
   r.grp_cnt  = h.rd(reg::GRP_CNT);
+}
+
+// =============================================================================
+// Model runs
+// =============================================================================
+// Fresh macro contents for the memories of a run, and the collar repair
+// registers before it
+inline void reseed_run(Harness& h, uint32_t mem_en, RunSeed& seed,
+                       std::array<uint64_t, kNumMems>& seeds, std::array<Repair, kNumMems>& func) {
+  ++seed.runs;
+  const uint32_t mask = mem_en & present_mask(h.table());
+  for (unsigned id : h.present()) {
+    func[id] = h.collar_func_repair(id);
+    if (!((mask >> id) & 1u)) continue;
+    seeds[id] = h.seed() * seed.per_seed + id * seed.per_mem + seed.runs * seed.per_run;
+    h.reseed_macro(id, seeds[id]);
+  }
+}
+
+// The model's macros of a run, with the same contents and faults
+inline std::vector<std::unique_ptr<MacroModel>> run_macros(
+    Harness& h, uint32_t mem_en, const std::array<uint64_t, kNumMems>& seeds,
+    const std::vector<Inject>& faults) {
+  std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
+  const uint32_t mask = mem_en & present_mask(h.table());
+  for (unsigned id : h.present())
+    if ((mask >> id) & 1u) own[id] = std::make_unique<MacroModel>(h.mem(id), seeds[id]);
+  for (const Inject& f : faults)
+    if (own[f.mem]) own[f.mem]->add_fault(f.fault);
+  return own;
+}
+
+inline ref::RunOutcome run_outcome(Harness& h, const ref::RunCfg& cfg,
+                                   std::array<Repair, kNumMems> func,
+                                   std::vector<std::unique_ptr<MacroModel>>& own,
+                                   const ref::BusTiming* timing) {
+  std::vector<MacroModel*> macros(kNumMems, nullptr);
+  for (unsigned id = 0; id < kNumMems; ++id) macros[id] = own[id].get();
+  ref::RunHooks hooks;
+  hooks.timing = timing;
+  return ref::RefModel(h.table()).run(cfg, macros, &func, hooks);
+}
+
+inline uint64_t signature_of(unsigned mem, const ref::MemRun& m) {
+  return uint64_t(mem) | (uint64_t(m.sig_status) << 5) | (m.sig_repair.pack() << 7);
+}
+
+// Every cell of the testbench macro, spares included, against the model's
+// macro after the same idle time. The testbench idles first, for
+// kRetentionCycles + 1 cycles.
+inline void check_array(Harness& h, unsigned id, MacroModel& own) {
+  for (unsigned k = 0; k < MacroModel::kRetentionCycles; ++k) own.idle_cycle();
+  const MemCfg& c = h.mem(id);
+  unsigned differ = 0;
+  CellRef first;
+  for (int spare = -1; spare < 2; ++spare)
+    for (uint32_t row = 0; row < (spare < 0 ? c.rows() : 1u); ++row)
+      for (uint32_t col = 0; col < c.cols(); ++col)
+        for (uint32_t bit = 0; bit < c.width + 2; ++bit) {
+          CellRef x;
+          x.spare_row = spare;
+          x.prow      = row;
+          x.pcol      = col;
+          x.bit       = bit;
+          if (own.cell(x) == h.macro(id).cell(x)) continue;
+          if (differ++ == 0) first = x;
+        }
+  h.check(differ == 0,
+          "memory %u: %u cells differ from the model after the run, first row %u spare %d col %u "
+          "bit %u",
+          id, differ, first.prow, first.spare_row, first.pcol, first.bit);
 }
 
 // =============================================================================

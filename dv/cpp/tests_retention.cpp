@@ -31,60 +31,14 @@ namespace {
 // =============================================================================
 // Receiver patterns
 // =============================================================================
-// Export ready as stretches of cycles, each with the percentage of cycles in
-// which ready is high, repeated from the start of the run
-struct Stretch {
-  uint64_t cycles;
-  unsigned percent;
-};
-
-struct ReadyPattern {
-  std::vector<Stretch> stretches;
-
-  uint64_t period() const {
-    uint64_t n = 0;
-    for (const Stretch& s : stretches) n += s.cycles;
-    return n;
-  }
-
-  unsigned percent_at(uint64_t t) const {
-    uint64_t at = t % period();
-    for (const Stretch& s : stretches) {
-      if (at < s.cycles) return s.percent;
-      at -= s.cycles;
-    }
-    return 100;
-  }
-
-  // Ready cycles per period, at least one
-  uint64_t ready_cycles() const {
-    uint64_t n = 0;
-    for (const Stretch& s : stretches) n += s.cycles * s.percent / 100;
-    return std::max<uint64_t>(n, 1);
-  }
-
-  std::string describe() const {
-    std::string s;
-    for (const Stretch& x : stretches)
-      s += (s.empty() ? "" : " ") + std::to_string(x.cycles) + "@" + std::to_string(x.percent) +
-           "%";
-    return s;
-  }
-};
-
 // Ready low for about a thousand cycles at a time, with short stretches that
 // drain
 ReadyPattern held_low() { return ReadyPattern{{{1200, 0}, {300, 100}, {700, 0}, {200, 40}}}; }
 
 ReadyPattern random_pattern(Rng& r) {
-  static const unsigned kPercents[] = {0, 0, 0, 3, 15, 50, 100};
+  static const StretchDraw kDraw{{0, 0, 0, 3, 15, 50, 100}, 100, 2500, 20, 1000};
   ReadyPattern p;
-  const unsigned n = 3 + r.below(6);
-  for (unsigned k = 0; k < n; ++k) {
-    const unsigned percent = kPercents[r.below(7)];
-    const uint64_t cycles  = percent == 0 ? 100 + r.below(2500) : 20 + r.below(1000);
-    p.stretches.push_back(Stretch{cycles, percent});
-  }
+  add_stretches(r, p, 3 + r.below(6), kDraw);
   p.stretches.push_back(Stretch{100 + r.below(400), 100});
   return p;
 }
@@ -114,24 +68,13 @@ struct RetRun : StreamRun {
 RunSeed run_seed{1299709, 7919, 611953};
 
 std::vector<std::unique_ptr<MacroModel>> model_macros(Harness& h, const RetRun& r) {
-  std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
-  const uint32_t mask = r.cfg.mem_en & present_mask(h.table());
-  for (unsigned id : h.present())
-    if ((mask >> id) & 1u) own[id] = std::make_unique<MacroModel>(h.mem(id), r.seeds[id]);
-  for (const Inject& f : r.faults)
-    if (own[f.mem]) own[f.mem]->add_fault(f.fault);
-  return own;
+  return run_macros(h, r.cfg.mem_en, r.seeds, r.faults);
 }
 
 rm::RunOutcome model_outcome(Harness& h, const RetRun& r,
                              std::vector<std::unique_ptr<MacroModel>>& own,
                              const rm::BusTiming* timing) {
-  std::vector<MacroModel*> macros(kNumMems, nullptr);
-  for (unsigned id = 0; id < kNumMems; ++id) macros[id] = own[id].get();
-  std::array<Repair, kNumMems> func = r.func;
-  rm::RunHooks hooks;
-  hooks.timing = timing;
-  return rm::RefModel(h.table()).run(r.cfg, macros, &func, hooks);
+  return run_outcome(h, r.cfg, r.func, own, timing);
 }
 
 // Fresh macro contents with the faults, and the model on its own schedule
@@ -141,15 +84,8 @@ RetRun arm(Harness& h, const rm::RunCfg& cfg, const std::vector<Inject>& faults,
   r.cfg    = cfg;
   r.faults = faults;
   r.ready  = ready;
-  ++run_seed.runs;
+  reseed_run(h, cfg.mem_en, run_seed, r.seeds, r.func);
   const uint32_t mask = cfg.mem_en & present_mask(h.table());
-  for (unsigned id : h.present()) {
-    r.func[id] = h.collar_func_repair(id);
-    if (!((mask >> id) & 1u)) continue;
-    r.seeds[id] = h.seed() * run_seed.per_seed + id * run_seed.per_mem +
-                  run_seed.runs * run_seed.per_run;
-    h.reseed_macro(id, r.seeds[id]);
-  }
   for (const Inject& f : faults) {
     if (!h.check(((mask >> f.mem) & 1u) != 0, "fault on memory %u outside the run", f.mem))
       continue;
@@ -230,37 +166,13 @@ void predict(Harness& h, RetRun& r) {
     const rm::MemRun& m = r.exp.mems[id];
     r.stall_gaps += m.stall_gaps;
     r.stall_fails += extra_fails(m, r.untimed.mems[id]);
-    for (unsigned k = 0; k < MacroModel::kRetentionCycles; ++k) own[id]->idle_cycle();
-
-    const MemCfg& c = h.mem(id);
-    unsigned differ = 0;
-    CellRef first;
-    for (int spare = -1; spare < 2; ++spare)
-      for (uint32_t row = 0; row < (spare < 0 ? c.rows() : 1u); ++row)
-        for (uint32_t col = 0; col < c.cols(); ++col)
-          for (uint32_t bit = 0; bit < c.width + 2; ++bit) {
-            CellRef x;
-            x.spare_row = spare;
-            x.prow      = row;
-            x.pcol      = col;
-            x.bit       = bit;
-            if (own[id]->cell(x) == h.macro(id).cell(x)) continue;
-            if (differ++ == 0) first = x;
-          }
-    h.check(differ == 0,
-            "memory %u: %u cells differ from the model after the run, first row %u spare %d "
-            "col %u bit %u",
-            id, differ, first.prow, first.spare_row, first.pcol, first.bit);
+    check_array(h, id, *own[id]);
   }
 }
 
 // =============================================================================
 // Comparisons
 // =============================================================================
-uint64_t signature_of(unsigned mem, const rm::MemRun& m) {
-  return uint64_t(mem) | (uint64_t(m.sig_status) << 5) | (m.sig_repair.pack() << 7);
-}
-
 // Registers, signatures, stream and invariants of a run against the model
 void compare(Harness& h, RetRun& r) {
   check_ended(h, r);
