@@ -2,9 +2,9 @@
 .. design_review.rst : review findings and the tests that cover them
 .. ============================================================================
 
-==============================
-Cornelian-MBIST design review
-==============================
+=================================
+Cornelian-MBIST 1.0 design review
+=================================
 
 1 Scope
 =======

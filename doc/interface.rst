@@ -2,9 +2,9 @@
 .. interface.rst : ports, registers, bus and stream formats
 .. ============================================================================
 
-=====================================
-Cornelian-MBIST interface
-=====================================
+=============================
+Cornelian-MBIST 1.0 interface
+=============================
 
 1 Conventions
 =============
@@ -464,7 +464,7 @@ and 6.1, is listed below.
    Abort with export or signature ready held low        Valid falls without a transfer; group cut
    Export or signature transfer and ABORT at one edge   The transfer happens, then valid falls (section
                                                         6.2). A memory whose signature is taken keeps its
-                                                        result, and the other memories stay untested
+                                                        result (specification section 10.3)
    Transfers held across a controller reset             None completes before the internal reset releases
                                                         (section 2); the collars keep their repair values
    Two failing reads of one address in one element      One record, masks and syndromes ORed

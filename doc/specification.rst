@@ -102,8 +102,10 @@ status register.
 7. Signature. When the memory needed repair (a failing main read with repair
    enabled), the repair signature is offered on the signature port and held
    until it is taken or the run is aborted.
-8. Release. Reads in flight retire, the CAM and the export stream drain for
-   this memory, and the selection returns to functional mode.
+8. Release. The memory's result is recorded and the selection returns to
+   functional mode. Reads in flight retire, and the CAM and the export
+   stream drain, at the end of every pass, before the next pass or the
+   release.
 
 A memory's result is one of the values below.
 

@@ -2,9 +2,9 @@
 .. test_plan.rst : tests, cover points and proofs by specification rule
 .. ============================================================================
 
-======================================
-Cornelian-MBIST verification test plan
-======================================
+==========================================
+Cornelian-MBIST 1.0 verification test plan
+==========================================
 
 1 Testbench
 ===========
@@ -252,6 +252,10 @@ S10.3 Abort in each phase within 24 cycles     abort_each_phase_24_cycles, cov_a
                                                seq:abort_analyze, seq:abort_repair, seq:abort_verify, seq:abort_release,
                                                seq:abort_signature_wait
 S10.3 Abort of a pause and of a held read      seq:abort_pause, seq:abort_credit_low
+S10.3 Results kept by an abort                 meet_abort_and_signature_transfer, meet_abort_write_in_last_cycle,
+                                               stress_abort_in_release, stress_abort_release_no_signature,
+                                               seq:abort_release
+S10   Random runs with aborts, resets, stalls  stress_mixed_a to stress_mixed_h (each followed by a clean run)
 S10.3 Failing read in flight at an abort       diag_abort_failing_read_in_flight
 S10.3 Abort cuts export, withdraws signature   export_cut_by_abort, signature_withdrawn_by_abort,
                                                diag_abort_ready_low_mid_group, bira:signature_abort
@@ -274,7 +278,8 @@ I6.1  A read with PSLVERR returns zero         regs_error_read_returns_zero
 I6.1  Interrupt one edge after STATUS, ERROR   irq_one_edge_after_status
 I6.2  Reset values and ID                      regs_reset_values, gl:gl_march_production
 I6.2  Read-write fields, microcode store, CMD  regs_rw_fields
-I6.2  START clears the run state               regs_start_clears_status, regs_spare_cleared_by_start
+I6.2  START clears the run state               regs_start_clears_status, regs_spare_cleared_by_start,
+                                               stress_spare_cleared_by_start
 I6.2  STATUS phase codes and CUR_MEM           regs_status_progress, abort_each_phase_24_cycles
 I6.2  A fuse load leaves the phase unchanged   fuse_load_keeps_phase
 I6.2  IRQ_EN, IRQ_STATUS and irq_o             irq_done_and_error
