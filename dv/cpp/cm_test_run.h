@@ -139,4 +139,55 @@ inline bool same_op(const Harness& h, const BusOp& b, unsigned mem, const ref::B
   return same;
 }
 
+// =============================================================================
+// Cells and repair landing
+// =============================================================================
+inline CellRef cell(const MemCfg& c, uint32_t lrow, uint32_t lcol, unsigned io) {
+  return cell_of(c, c.laddr_of(lrow, lcol), io);
+}
+
+inline CellRef spare_row_cell(const MemCfg& c, int spare, uint32_t pcol, unsigned bit) {
+  CellRef r;
+  r.spare_row = spare;
+  r.prow      = 0;
+  r.pcol      = pcol & (c.cols() - 1);
+  r.bit       = bit;
+  return r;
+}
+
+inline CellRef spare_col_cell(const MemCfg& c, uint32_t lrow, uint32_t lcol, unsigned k) {
+  CellRef r = cell(c, lrow, lcol, 0);
+  r.bit     = c.width + k;
+  return r;
+}
+
+// A functional write to row lrow lands where repair r puts it, in a spare row
+// and with the IO shifts of r, and reads back through the functional port
+inline void check_landing(Harness& h, unsigned mem, uint32_t lrow, const Repair& r,
+                          const std::string& what) {
+  const MemCfg& c      = h.mem(mem);
+  const uint32_t laddr = c.laddr_of(lrow % c.rows(), 0);
+  const uint32_t prow  = c.phys_row(c.lrow_of(laddr));
+  CellRef base{-1, prow, c.phys_col(c.lcol_of(laddr)), 0};
+  if (r.row_en[0] && r.row[0] == prow)
+    base.spare_row = 0;
+  else if (r.row_en[1] && r.row[1] == prow)
+    base.spare_row = 1;
+  const Word d = h.rng().word(c.width);
+  h.func_write(mem, laddr, d);
+  h.cycle(1);
+  bool landed = true;
+  for (unsigned io = 0; io < c.width; ++io) {
+    CellRef x = base;
+    x.bit     = io + unsigned(r.io_en[0] && io >= r.io_pos[0]) +
+            unsigned(r.io_en[1] && io >= r.io_pos[1]);
+    landed &= h.macro(mem).cell(x) == get_bit(d, io);
+  }
+  h.check(landed, "%s: write to memory %u row %u did not land as %s", what.c_str(), mem, lrow,
+          r.describe().c_str());
+  const Word back = h.func_read(mem, laddr);
+  h.check(back == masked(d, c.width), "%s: memory %u read %s, wrote %s", what.c_str(), mem,
+          to_hex(back, c.width).c_str(), to_hex(d, c.width).c_str());
+}
+
 }  // namespace cm::test

@@ -457,25 +457,6 @@ void check_bounds(Harness& h, const Outcome& out, bool print) {
 // =============================================================================
 // Faults
 // =============================================================================
-CellRef cell(const MemCfg& c, uint32_t lrow, uint32_t lcol, unsigned io) {
-  return cell_of(c, c.laddr_of(lrow, lcol), io);
-}
-
-CellRef spare_row_cell(const MemCfg& c, int spare, uint32_t pcol, unsigned bit) {
-  CellRef r;
-  r.spare_row = spare;
-  r.prow      = 0;
-  r.pcol      = pcol & (c.cols() - 1);
-  r.bit       = bit;
-  return r;
-}
-
-CellRef spare_col_cell(const MemCfg& c, uint32_t lrow, uint32_t lcol, unsigned k) {
-  CellRef r = cell(c, lrow, lcol, 0);
-  r.bit = c.width + k;
-  return r;
-}
-
 // A fault alone on one memory with March C-: the model's detection against
 // March theory, then the design against the model
 void fault_alone(Harness& h, unsigned mem, const Fault& f, int theory_detects) {
@@ -1092,29 +1073,12 @@ CM_TEST(repair_verify_fails, kTestTable, 3'000'000) {
     const Repair kept = h.collar_func_repair(mem);
     h.check(kept.same_effect(m.repair), "memory %u: collar repair %s, model %s", mem,
             kept.describe().c_str(), m.repair.describe().c_str());
-    CellRef base = cell(c, lrow, 0, 0);
-    if (kept.row_en[0] && kept.row[0] == base.prow)
-      base.spare_row = 0;
-    else if (kept.row_en[1] && kept.row[1] == base.prow)
-      base.spare_row = 1;
-    h.check(base.spare_row >= 0 || kept.io_en[0], "memory %u: repair misses row %u", mem, lrow);
-    for (unsigned round = 0; round < 2; ++round) {
-      const Word d = h.rng().word(c.width);
-      h.func_write(mem, addr, d);
-      h.cycle(1);
-      bool landed = true;
-      for (unsigned io = 0; io < c.width; ++io) {
-        CellRef x = base;
-        x.bit = io + unsigned(kept.io_en[0] && io >= kept.io_pos[0]) +
-                unsigned(kept.io_en[1] && io >= kept.io_pos[1]);
-        landed &= h.macro(mem).cell(x) == get_bit(d, io);
-      }
-      h.check(landed, "memory %u: write to row %u did not land as %s", mem, lrow,
-              kept.describe().c_str());
-      const Word back = h.func_read(mem, addr);
-      h.check(back == masked(d, c.width), "memory %u: read %s, wrote %s", mem,
-              to_hex(back, c.width).c_str(), to_hex(d, c.width).c_str());
-    }
+    const uint32_t prow = cell(c, lrow, 0, 0).prow;
+    const bool row_hit  = (kept.row_en[0] && kept.row[0] == prow) ||
+                         (kept.row_en[1] && kept.row[1] == prow);
+    h.check(row_hit || kept.io_en[0], "memory %u: repair misses row %u", mem, lrow);
+    for (unsigned round = 0; round < 2; ++round)
+      check_landing(h, mem, lrow, kept, "repair kept after the failed verify");
   }
 }
 

@@ -15,8 +15,10 @@
 #include "cm_harness.h"
 #include "cm_ref_model.h"
 #include "cm_stream.h"
+#include "cm_test_run.h"
 
 using namespace cm;
+using cm::test::check_landing;
 namespace rm = cm::ref;
 
 namespace {
@@ -176,34 +178,6 @@ void fuse_load(Harness& h, unsigned mem, const Repair& r) {
   h.check(h.collar_func_repair(mem) == r, "collar %u repair not loaded", mem);
 }
 
-// A functional write to a repaired row lands in the spare row with the IO
-// shift of r, and reads back through the functional port
-void check_landing(Harness& h, unsigned mem, uint32_t lrow, const Repair& r,
-                   const std::string& what) {
-  const MemCfg& c = h.mem(mem);
-  const uint32_t laddr = c.laddr_of(lrow % c.rows(), 0);
-  const uint32_t prow  = c.phys_row(c.lrow_of(laddr));
-  CellRef base{-1, prow, c.phys_col(c.lcol_of(laddr)), 0};
-  if (r.row_en[0] && r.row[0] == prow)
-    base.spare_row = 0;
-  else if (r.row_en[1] && r.row[1] == prow)
-    base.spare_row = 1;
-  const Word d = h.rng().word(c.width);
-  h.func_write(mem, laddr, d);
-  h.cycle(1);
-  bool landed = true;
-  for (unsigned io = 0; io < c.width; ++io) {
-    CellRef cell = base;
-    cell.bit = io + unsigned(r.io_en[0] && io >= r.io_pos[0]) +
-               unsigned(r.io_en[1] && io >= r.io_pos[1]);
-    landed &= h.macro(mem).cell(cell) == get_bit(d, io);
-  }
-  h.check(landed, "%s: write to memory %u row %u did not land as %s", what.c_str(), mem, lrow,
-          r.describe().c_str());
-  const Word back = h.func_read(mem, laddr);
-  h.check(back == masked(d, c.width), "%s: memory %u read %s, wrote %s", what.c_str(), mem,
-          to_hex(back, c.width).c_str(), to_hex(d, c.width).c_str());
-}
 
 struct Kept {
   unsigned mem;
