@@ -21,7 +21,7 @@ FORMAL_RESULTS = $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_NAMES
 FORMAL_SOURCES = $(wildcard $(FORMAL_DIR)/*.sby $(FORMAL_DIR)/*.sv) \
                  $(wildcard $(FORMAL_DIR)/../../rtl/*.sv $(FORMAL_DIR)/../../rtl/*.svh)
 
-.PHONY: formal
+.PHONY: formal formal-wide
 
 # =============================================================================
 # One proof
@@ -60,3 +60,14 @@ formal: $(FORMAL_RESULTS)
 	total=$(words $(FORMAL_RESULTS)); \
 	echo "$$passed passed, $$((total - passed)) failed"; \
 	[ "$$passed" -eq "$$total" ]
+
+# =============================================================================
+# Export progress at the full width
+# =============================================================================
+# The proof takes about an hour and a half, so it runs outside make formal
+# and CI.
+$(eval $(call FORMAL_RULE,cm_exp:progress_full))
+
+formal-wide: $(FORMAL_BUILD)/cm_exp_progress_full.result
+	@cat $<
+	@grep -q ' PASS ' $<
