@@ -109,9 +109,12 @@ module cm_bira_tb
       .busy_o     (busy_o)
   );
 
+  // Each map is a run of its own, so the spare health is never cleared by a
+  // start here and follows the analysis results
   cm_mbist_rep u_rep (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .start_i       (1'b0),
       .mem_id_i      (mem_id_i),
       .mem_cfg_i     (mem_cfg),
       .result_i      (result),
