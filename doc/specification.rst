@@ -666,6 +666,7 @@ depths are listed below.
    Exp framing    Stream hold, first and last flags, group   W up to 256       PDR, unbounded
                   ends
    Exp progress   Record and group end waits (section 7.5)   W up to 128       PDR, unbounded
+   Exp full       The same at the full width                 W up to 256       PDR, unbounded
    Exp reach      Each wait bound reached for 1 to 4         W up to 32        Cover, BMC depth 36
                   symbols, abort in group
    RF twin        Latch register file and its flop twin      4 entries of      BMC depth 40 (20 clock cycles),
@@ -675,11 +676,11 @@ depths are listed below.
 The CAM proofs take flops only, so they read a flop-based twin of the
 register file. The RF twin proof compares the two on the entries written
 since the last reset, with no write in reset and no read of the entry
-written in the same cycle. The progress proof does not finish within an
-hour at 256 bits. The same checkers are bound as concurrent assertions
-into every CAM and exporter of the top-level testbench and of the
-compression ratio bench, so every property also runs at full size (16
-entries, memories up to 256 bits wide) in each simulation. There, memories
-up to 128 bits are held to the proved record wait bound and wider memories
-to T(W). The assumptions of the proofs are checked as
-assertions in simulation.
+written in the same cycle. At the full width the progress proof takes about
+75 minutes, so it runs outside CI (``make formal-wide``). The same checkers
+are bound as concurrent assertions into every CAM and exporter of the top-
+level testbench and of the compression ratio bench, so every property also
+runs at full size (16 entries, memories up to 256 bits wide) in each
+simulation. There, memories up to 128 bits are held to the proved record
+wait bound and wider memories to T(W). The assumptions of the proofs are
+checked as assertions in simulation.

@@ -163,7 +163,8 @@ Spec. Rule or feature                          Tests
 ===== ======================================== ==============================================================================
 S7.2  Symbol codes, exact decompression        decode:codes, decode:round_trip, diagnosis runs, ratio
 S7.4  R within 35% and 25%                     ratio
-S7.5  Record and group end waits               formal:cm_exp:progress, formal:cm_exp:reach, exporter checkers in simulation
+S7.5  Record and group end waits               formal:cm_exp:progress, formal:cm_exp:progress_full, formal:cm_exp:reach,
+                                               exporter checkers in simulation
 I7.1  Group flags, valid and payload held      export_stream_framing, formal:cm_exp:framing, diagnosis runs
 I7.2  Marker and record layouts                decode:layout, diagnosis runs
 ===== ======================================== ==============================================================================
@@ -382,26 +383,25 @@ The proofs of ``make formal`` are listed below with their size and depth.
 The checkers of the CAM and exporter proofs also run at full size as
 concurrent assertions in the top-level and ratio benches.
 
-=============== ====================================================== ===================== ==========================
-Proof           Properties                                             Size                  Method
-=============== ====================================================== ===================== ==========================
-cm_cam:queue    16 on entry counts, full limit, credit rule            16 entries, keys free k-induction, depth 2
-cm_cam:order    5 on allocation order, nothing lost or duplicated      16 entries, keys free k-induction, depth 2
-cm_cam:records  6 on payload, allocation on a miss, unique open keys   16 entries            k-induction, depth 2
-cm_cam:reach    9 covers, full CAM, partial close, credit low, abort   16 entries            BMC cover, depth 24
-cm_exp:framing  6 on stream hold, first and last flags, group ends     W up to 256           PDR, unbounded
-cm_exp:progress Framing, record wait and group end wait                W up to 128           PDR, unbounded
-cm_exp:reach    Each wait bound reached for 1 to 4 symbols, abort      W up to 32            BMC cover, depth 36
-cm_rf:equiv     Latch register file and flop twin agree at the ports   4 entries of 8 bits   BMC, depth 40 (20 cycles)
-=============== ====================================================== ===================== ==========================
+==================== ====================================================== ===================== ==========================
+Proof                Properties                                             Size                  Method
+==================== ====================================================== ===================== ==========================
+cm_cam:queue         16 on entry counts, full limit, credit rule            16 entries, keys free k-induction, depth 2
+cm_cam:order         5 on allocation order, nothing lost or duplicated      16 entries, keys free k-induction, depth 2
+cm_cam:records       6 on payload, allocation on a miss, unique open keys   16 entries            k-induction, depth 2
+cm_cam:reach         9 covers, full CAM, partial close, credit low, abort   16 entries            BMC cover, depth 24
+cm_exp:framing       6 on stream hold, first and last flags, group ends     W up to 256           PDR, unbounded
+cm_exp:progress      Framing, record wait and group end wait                W up to 128           PDR, unbounded
+cm_exp:progress_full The same, in make formal-wide outside CI               W up to 256           PDR, unbounded
+cm_exp:reach         Each wait bound reached for 1 to 4 symbols, abort      W up to 32            BMC cover, depth 36
+cm_rf:equiv          Latch register file and flop twin agree at the ports   4 entries of 8 bits   BMC, depth 40 (20 cycles)
+==================== ====================================================== ===================== ==========================
 
 5 Gaps
 ======
 
 The features and rules below have no test, or are checked only in part.
 
-* Export progress is proved up to 128 bits, and checked against T(W) above
-  that in simulation only.
 * The register file test enable is tied low in the RTL, so it is checked
   only by ``cm_rf:equiv``.
 * Rules on the environment (reset pulses of 2 cycles or more, a running

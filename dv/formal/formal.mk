@@ -64,8 +64,7 @@ formal: $(FORMAL_RESULTS)
 # =============================================================================
 # Export progress at the full width
 # =============================================================================
-# The proof takes about an hour and a half, so it runs outside make formal
-# and CI.
+# The proof takes about 75 minutes, so it runs outside make formal and CI.
 $(eval $(call FORMAL_RULE,cm_exp:progress_full))
 
 formal-wide: $(FORMAL_BUILD)/cm_exp_progress_full.result

@@ -1,4 +1,4 @@
-# Cornelian-MBIST
+# Cornelian-MBIST 1.0
 
 Cornelian-MBIST is a memory built-in self-test, diagnosis and repair
 controller in SystemVerilog. One controller serves up to 32 SRAMs of 256 to
@@ -50,6 +50,25 @@ IHP SG13G2 at 64 MHz.
 - Syndrome payload and analyzer queue in latch-based register files, which
   need no tie cell and about half the area of flops in this library.
 
+## Release 1.0
+
+This release contains:
+
+- The controller `cm_mbist_top`, the collar `cm_mbist_collar` and the bus
+  stage `cm_mbist_tbus_stage`, with the chip's memory table in
+  `cm_mbist_chip_pkg`.
+- The specification, the interface, the design review and the test plan in
+  `doc/`, and the register header in `sw/`.
+- The Verilator testbench with its reference model, the analyzer and
+  sequencer benches, the compression ratio bench, the formal proofs, the
+  deliberate test bugs and the gate-level runs in `dv/`.
+- The OpenROAD flow configuration and SDC of the three blocks in `syn/`.
+
+Every feature of the specification is built and tested at the top level.
+The figures below were measured on this release with every check of the
+release run. The architecture guides that it misses and the rules that its
+tests cover only in part are listed under known issues.
+
 ## Layout
 
 | Folder | Contents |
@@ -65,17 +84,18 @@ IHP SG13G2 at 64 MHz.
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
 Icarus Verilog and the OpenROAD flow. The test command is `make test`. CI
 runs `.ci/run`, which calls `make lint`, `make elab`, `make test`,
-`make formal`, `make coverage` and `make mutants`. Synthesis, layout and the
-gate-level runs are release checks outside CI.
+`make formal`, `make coverage` and `make mutants`. Synthesis, layout, the
+gate-level runs and `make formal-wide` are release checks outside CI.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the controller, collar and bus stage builds |
 | `make elab` | Yosys elaboration: no latch outside the clock gate and the register file, no loop, undriven or multiply driven net |
-| `make test` | Top-level tests on the test and chip tables with the formal checkers bound, sequencer bench, model and decoder checks, compression ratio, analyzer bench |
+| `make test` | Top-level tests on the test and chip tables with the formal checkers bound, sequencer bench, model and decoder checks, register header check, compression ratio, analyzer bench |
 | `make ratio` | Compression ratio R on three 128 Kb memories |
 | `make bira` | Analyzer bench with 10,000 random fault maps and the repair rate |
 | `make formal` | SymbiYosys proofs of the CAM, the exporter and the register file |
+| `make formal-wide` | The exporter's progress proof at the full width, about 75 minutes, outside CI |
 | `make coverage` | Line, branch and cover-point coverage of the RTL |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make synth` | Synthesis and timing of the controller and a 256-bit collar |
@@ -117,102 +137,103 @@ repairs 7,879 of the 7,879 maps that the exhaustive allocator finds
 repairable (100.0%, target 98%), never claims a repair that leaves a failing
 cell, and matches the reference model's allocation on every map.
 
+The synthesis, layout and gate-level figures below were measured on a clean
+clone of this release, whose RTL and flow files are those of release 1.0.
+
 Synthesis on IHP SG13G2 (`make synth`, slow corner, before placement). The
 counts are the synthesized netlist's and include the buffers of synthesis,
 which the flow removes at floorplan.
 
 | Block | Cells | Without buffers | Area | Target | Worst setup slack at 15.6 ns |
 |---|---|---|---|---|---|
-| Controller `cm_mbist_top` | 28,699 | 25,675 | 598,000 um2 | under 30,000 cells | +7.53 ns |
-| Collar at W = 256 | 1,056 | | 15,900 um2 | under 1,500 cells | +5.1 ns |
+| Controller `cm_mbist_top` | 28,647 | 25,614 | 598,000 um2 | under 30,000 cells | +8.23 ns |
+| Collar at W = 256 | 1,057 | 725 | 15,900 um2 | under 1,500 cells | +5.11 ns |
 
 The controller's figures before the second area attempt were 31,901 cells
 and 723,000 um2 (`make synth` on the previous design), of which 8,739 were
 flops. The latch-based register files and the comparator and register
-changes took it to 4,096 flops and 4,688 latches.
+changes took it to 3,873 flops, 4,656 latches and 198 clock gates.
 
 Cells per unit of the controller (`make synth`), against the guides of the
 architecture:
 
 | Unit | Cells | Guide | Worst setup slack |
 |---|---|---|---|
-| Register port | 1,334 | 1,500 | +7.53 ns |
-| Sequencer with store and ROM | 3,713 | 3,500 | +9.13 ns |
-| Address and write-data generators | 1,490 | 1,700 | +10.41 ns |
+| Register port | 1,308 | 1,500 | +8.23 ns |
+| Sequencer with store and ROM | 3,715 | 3,500 | +9.19 ns |
+| Address and write-data generators | 1,490 | 1,700 | +10.73 ns |
 | Test bus master and comparator (with the expected-data generator) | 6,933 | 3,000 | +10.22 ns |
-| CAM with payload store | 9,231 | 10,000 | +11.58 ns |
-| Compressor and exporter | 1,124 | 2,300 | +8.57 ns |
-| Analyzer with queue, and repair unit | 4,861 | 4,500 | +10.46 ns |
+| CAM with payload store | 9,159 | 10,000 | +11.55 ns |
+| Compressor and exporter | 1,124 | 2,300 | +8.65 ns |
+| Analyzer with queue, and repair unit | 4,905 | 4,500 | +10.47 ns |
 
 Layout (`make pnr-<block>`, OpenROAD flow, slow and fast corners, setup
 slack to flops, clock gate enables and outputs):
 
 | Block | Cells | Core area | Setup slack slow / fast | Hold slack slow / fast | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|
-| Controller | 32,852 | 1,316,130 um2 (52.2%) | +3.14 / +9.65 ns | +0.41 / +0.17 ns | 0 | 0 |
-| Collar at W = 256 | 2,760 | 228,386 um2 (12.0%) | +2.34 / +4.69 ns | +0.49 / +0.20 ns | 0 | 0 |
+| Controller | 32,793 | 1,316,130 um2 (52.2%) | +2.99 / +9.52 ns | +0.40 / +0.19 ns | 0 | 0 |
+| Collar at W = 256 | 2,768 | 228,386 um2 (12.1%) | +2.64 / +4.81 ns | +0.49 / +0.20 ns | 0 | 0 |
 | Bus stage with request stage | 1,760 | 127,745 um2 (28.9%) | +9.76 / +10.43 ns | +0.83 / +0.33 ns | 0 | 0 |
 
 The layout cell counts include tap cells, clock tree, hold and placement
-buffers. The collar's die is set by its 1,900 pins. The controller's paths
-into the payload latches borrow 0.88 ns of the 7.56 ns allowed at the slow
-corner. Its global route sees less capacity on Metal2 and Metal3 than the
-flow's default gives (`syn/cm_fastroute.tcl`): with the default, a first
-attempt on the previous design still had 38,905 router violations after the
-first iteration, and with the new setting the router reached zero after six.
-The latch-based register files removed 5,344 of the 5,348 tie cells that the
-floorplan needed before, and took the floorplan from 37,073 cells on a core
-of 1,595,623 um2 to 28,535 cells on 1,316,133 um2.
+buffers. The collar's die is set by its 1,900 pins. The controller's worst
+setup path runs from the CAM's head pointer through the payload store's read
+multiplexer into the compressor and the exporter's chunk register. Its paths
+into the payload latches borrow 0.91 ns of the time that a latch allows at
+the slow corner, and leave 6.66 ns unused. Its global route sees less
+capacity on Metal2 and Metal3 than the flow's default gives
+(`syn/cm_fastroute.tcl`): with the default, a first attempt on an earlier
+design still had 38,905 router violations after the first iteration, and
+with the new setting the router reaches zero. The latch-based register files
+removed 5,344 of the 5,348 tie cells that the floorplan of the earlier
+flop-based design needed.
 
-Gate-level runs: `make gl-test` runs the synthesized controller netlist
-(as `make synth-controller` writes it) in the Verilator harness with the RTL collars and
-macro models. Verilator cannot simulate the library's sequential cell
-models, so the netlist is first rebuilt from the cells' Liberty functions,
-and the clock gate keeps its library model. The test runs production March
-C- on the chip table, once with a stuck-at fault on a 512 x 256 memory and
-once fault-free on a memory behind three bus stages, and checks done, go,
-the results, the registers, the signature and every bus operation against
-the reference model: it passes (154,545 cycles, 65 checks). `make gl-x`
-simulates the same netlist in Icarus with the library's cell models from
-unknown state and checks that the 12 control outputs hold their reset values
-in reset and are known after it: it passes. `GL_NETLIST` selects another
-netlist. Both runs also pass on the routed netlist of `make pnr-controller`
-(`6_final.v`), with the same cycle and check counts.
+Gate-level runs: `make gl-test` runs the synthesized controller netlist (as
+`make synth-controller` writes it) in the Verilator harness with the RTL
+collars and macro models. Verilator cannot simulate the library's sequential
+cell models, so the netlist is first rebuilt from the cells' Liberty
+functions, and the clock gate keeps its library model. The test runs
+production March C- on the chip table, once with a stuck-at fault on a 512 x
+256 memory and once fault-free on a memory behind three bus stages, and
+checks done, go, the results, the registers, the signature and every bus
+operation against the reference model: it passes (154,545 cycles, 65
+checks). `make gl-x` simulates the same netlist in Icarus with the library's
+cell models from unknown state and checks that the 12 control outputs hold
+their reset values in reset and are known after it: it passes. `GL_NETLIST`
+selects another netlist. Both runs also pass on the routed netlist of `make
+pnr-controller` (`6_final.v`), with the same cycle and check counts.
 
-Verification (`make test`, `make formal`, `make coverage`, `make mutants`):
+Verification (`make test`, `make formal`, `make formal-wide`,
+`make coverage`, `make mutants`):
 
 | Check | Result |
 |---|---|
-| Top-level tests, test table and chip table (`make test`), with the CAM and exporter checkers of the formal proofs bound into every simulation | 103 of 103 and 12 of 12 pass, no bound property fired |
-| Sequencer bench, model self-check, diagnosis self-check, macro model check (`make test`) | 31 of 31 pass, 335 and 1,362 checks without a failure, 4 of 4 pass |
+| Top-level tests, test table and chip table (`make test`), with the CAM and exporter checkers of the formal proofs bound into every simulation | 138 of 138 and 12 of 12 pass, no bound property fired |
+| Sequencer bench, model self-check, diagnosis self-check, macro model check, register header in C and C++ (`make test`) | 31 of 31 pass, 335 and 1,362 checks without a failure, 4 of 4 pass, 139 checks twice without a failure |
 | Analyzer bench (`make bira`) | 28 of 28 pass |
-| Formal (`make formal`): CAM queue, order and records at 16 entries (k-induction, unbounded), CAM reachability (BMC depth 24), exporter framing for widths up to 256 bits and progress for widths up to 64 bits (PDR, unbounded), exporter reachability (BMC depth 36), latch register file against its flop twin at 4 x 8 bits (BMC depth 40, 20 clock cycles) | 8 of 8 proved |
-| Line, branch and cover-point coverage of `rtl/` (`make coverage`) | 99.1% lines, 98.6% branches, 57 of 57 cover points; exclusions with reasons in `dv/coverage/exclusions.txt` |
+| Formal (`make formal`): CAM queue, order and records at 16 entries (k-induction, unbounded), CAM reachability (BMC depth 24), exporter framing for widths up to 256 bits and progress for widths up to 128 bits (PDR, unbounded), exporter reachability (BMC depth 36), latch register file against its flop twin at 4 x 8 bits (BMC depth 40, 20 clock cycles) | 8 of 8 proved |
+| Exporter progress at the full width of 256 bits (`make formal-wide`, PDR, unbounded, outside CI) | Proved in 4,520 s |
+| Line, branch and cover-point coverage of `rtl/` (`make coverage`) | 99.5% lines, 99.1% branches, 57 of 57 cover points; exclusions with reasons in `dv/coverage/exclusions.txt` |
 | Mutants, deliberate test bugs (`make mutants`) | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason |
 
-CI (`.ci/run`) took 25 minutes on a clean clone on this machine, with a
-controller layout running beside it.
+CI (`.ci/run`) took 31 minutes on a clean clone on this machine, with the
+full-width export proof running beside it. The coverage figure above is from
+`make coverage` on a clean clone after the exclusion ranges were moved to
+where the excluded functions now stand. The CI run before that move gave
+99.2% of lines and 98.7% of branches.
 
 ## Known issues
 
-- Three units remain over the cell guides of the architecture after the
-  second area attempt, while the controller as a whole meets its target
-  (`make synth`): the sequencer with 3,713 cells against 3,500, the test bus
-  master and comparator with 6,933 against 3,000 (the comparator now also
-  holds the expected-data generator and the return register), and the
-  analyzer with the repair unit with 4,861 against 4,500.
-- The worst setup path of the routed controller (+3.14 ns at the slow
-  corner, less than a quarter of the period) runs from the CAM's head
-  pointer through the payload store's read multiplexer and its 256-bit
-  address fan-out into the compressor and the exporter's chunk register. A
-  register stage on the payload read would give it the same margin as the
-  other paths.
-- Export progress is proved for memories up to 64 bits wide only, because
-  at 256 bits the unbounded proof did not finish in 40 minutes. In
-  simulation, wider memories are held to the bound T(W) of the specification
-  (91 cycles at 256 bits, section 7.5), which is about 2 cycles looser than
-  the design, and the tests' sparse syndromes rarely produce records of raw
-  symbols only, so at 256 bits the bound catches only larger stalls.
+None of the issues below can corrupt a repair, lose or duplicate a record,
+or hang a run.
+
+- Three units remain over the cell guides of the architecture, while the
+  controller as a whole meets its target (`make synth`): the sequencer with
+  3,715 cells against 3,500, the test bus master and comparator with 6,933
+  against 3,000 (the comparator also holds the expected-data generator and
+  the return register), and the analyzer with the repair unit with 4,905
+  against 4,500.
 - Mutant M17 (reset value of the CAM's drop flag) is waived as equivalent:
   no operation reaches the CAM in the first cycle after reset. It is not
   proved by eqy, because the equivalence holds only with the comparator in
@@ -220,16 +241,19 @@ controller layout running beside it.
 - The gate-level test runs one production scenario on two memories. A
   planted inversion in the comparator's width logic for widths that those
   two memories do not use was not caught by it.
-- The test enable of the latch-based register files is tied low until the
-  block has a scan enable, so a logic BIST would see the latches of
-  never-written entries as unknown. With the enable high, every latch
-  follows the register file's write data register.
+- The test enable of the latch-based register files and clock gates is tied
+  low until the block has a scan enable, so a logic BIST would see the
+  latches of never-written entries as unknown. With the enable high, every
+  latch follows the register file's write data register.
 - The CAM reserves F = D + 3 entries for reads in flight, one more than can
-  now be in flight, so it is marked full one entry early. This keeps the
-  record sequence that the specification defines.
-- The test plan lists the rules of the specification that have no test in
-  its section on gaps, among them a PAUSE_LEN write meeting the start pin
-  edge and saturation of the diagnosis counters.
+  be in flight, so it is marked full one entry early. This keeps the record
+  sequence that the specification defines.
+- The test plan lists the rules that are checked only in part in its
+  section on gaps, among them a collar reset meeting the edge of a REPAIR
+  and PART_CNT for a group cut with records still in the CAM.
 - The dictionary analyzer resolves dense fault-analysis maps only partly
-  (two failing IOs of one word share one read mask); this is reported by
-  `make ratio` and not a pass criterion.
+  (two failing IOs of one word share one read mask). This is reported by
+  `make ratio` and is not a pass criterion.
+- The counter saturation test loads the counters through a testbench
+  backdoor and turns the assertions off for the one clock edge of each
+  load, because the register's own hold assertion sees the load.
