@@ -247,10 +247,6 @@ inline ref::RunOutcome run_outcome(Harness& h, const ref::RunCfg& cfg,
   return ref::RefModel(h.table()).run(cfg, macros, &func, hooks);
 }
 
-inline uint64_t signature_of(unsigned mem, const ref::MemRun& m) {
-  return uint64_t(mem) | (uint64_t(m.sig_status) << 5) | (m.sig_repair.pack() << 7);
-}
-
 // Every cell of the testbench macro, spares included, against the model's
 // macro after the same idle time. The testbench idles first, for
 // kRetentionCycles + 1 cycles.

@@ -9,6 +9,7 @@
 #include <cstdlib>
 #include <memory>
 #include <string>
+#include <utility>
 #include <sys/stat.h>
 #include <vector>
 
@@ -46,6 +47,18 @@ struct RunSeed {
 inline uint32_t ctrl_bits(const ref::RunCfg& c) {
   return (c.analysis_mode ? reg::CTRL_MODE : 0u) | (c.use_store ? reg::CTRL_ALG : 0u) |
          (c.repair_en ? reg::CTRL_REPAIR_EN : 0u) | (c.spare_en ? reg::CTRL_SPARE_EN : 0u);
+}
+
+// Run configuration of CTRL bits and a memory mask, the inverse of ctrl_bits
+inline ref::RunCfg run_cfg(uint32_t ctrl, uint32_t mask) {
+  ref::RunCfg c;
+  c.analysis_mode = ctrl & reg::CTRL_MODE;
+  c.use_store     = ctrl & reg::CTRL_ALG;
+  c.repair_en     = ctrl & reg::CTRL_REPAIR_EN;
+  c.spare_en      = ctrl & reg::CTRL_SPARE_EN;
+  c.mem_en        = mask;
+  c.pause_len     = reg::PAUSE_LEN_RESET;
+  return c;
 }
 
 // Cycles that the test passes of the enabled memories may take, four times
@@ -97,6 +110,38 @@ inline bool model_run(Harness& h, const ref::RunCfg& cfg, const std::vector<Inje
   for (unsigned id : h.present()) func[id] = h.collar_func_repair(id);
   exp = ref::RefModel(h.table()).run(cfg, macros, &func);
   return inside;
+}
+
+// Fresh macro contents on the memories of touch, which need not be those of
+// the run, the same faults in the testbench and the model, and the model's
+// outcome from the collars' present repairs
+inline ref::RunOutcome predict_faults(Harness& h, const ref::RunCfg& cfg, uint32_t touch,
+                                      const std::vector<std::pair<unsigned, Fault>>& faults,
+                                      RunSeed& seed) {
+  ++seed.runs;
+  std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
+  std::vector<MacroModel*> macros(kNumMems, nullptr);
+  for (unsigned id : h.present()) {
+    if (!((touch >> id) & 1u)) continue;
+    const uint64_t s = h.seed() * seed.per_seed + id * seed.per_mem + seed.runs * seed.per_run;
+    h.reseed_macro(id, s);
+    own[id]    = std::make_unique<MacroModel>(h.mem(id), s);
+    macros[id] = own[id].get();
+  }
+  for (const auto& f : faults) {
+    h.macro(f.first).add_fault(f.second);
+    if (own[f.first]) own[f.first]->add_fault(f.second);
+  }
+  std::array<Repair, kNumMems> func{};
+  for (unsigned id : h.present()) func[id] = h.collar_func_repair(id);
+  ref::RunOutcome out = ref::RefModel(h.table()).run(cfg, macros, &func);
+  out.func_repair     = func;
+  return out;
+}
+
+// Signature port value of the model's offer for a memory
+inline uint64_t signature_of(unsigned mem, const ref::MemRun& m) {
+  return uint64_t(mem) | (uint64_t(m.sig_status) << 5) | (m.sig_repair.pack() << 7);
 }
 
 // =============================================================================

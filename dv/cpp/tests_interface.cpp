@@ -23,6 +23,7 @@
 using namespace cm;
 using cm::test::cell;
 using cm::test::check_landing;
+using cm::test::run_cfg;
 using cm::test::spare_col_cell;
 using cm::test::spare_row_cell;
 namespace rm = cm::ref;
@@ -57,45 +58,10 @@ uint64_t release_reset(Harness& h) {
 // =============================================================================
 // Reference model
 // =============================================================================
-unsigned serial = 0;
+cm::test::RunSeed seeds{8191, 4111, 131071};
 
-rm::RunCfg run_cfg(uint32_t ctrl, uint32_t mask) {
-  rm::RunCfg c;
-  c.analysis_mode = ctrl & reg::CTRL_MODE;
-  c.use_store     = ctrl & reg::CTRL_ALG;
-  c.repair_en     = ctrl & reg::CTRL_REPAIR_EN;
-  c.spare_en      = ctrl & reg::CTRL_SPARE_EN;
-  c.mem_en        = mask;
-  c.pause_len     = reg::PAUSE_LEN_RESET;
-  return c;
-}
-
-// Fresh arrays on the memories of touch, the same faults in the testbench and
-// the model, and the model's outcome from the collars' present repairs
 rm::RunOutcome predict(Harness& h, const rm::RunCfg& cfg, uint32_t touch, const FaultList& faults) {
-  ++serial;
-  std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
-  std::vector<MacroModel*> macros(kNumMems, nullptr);
-  for (unsigned id : h.present()) {
-    if (!((touch >> id) & 1u)) continue;
-    const uint64_t seed = h.seed() * 8191ull + id * 4111ull + serial * 131071ull;
-    h.reseed_macro(id, seed);
-    own[id]    = std::make_unique<MacroModel>(h.mem(id), seed);
-    macros[id] = own[id].get();
-  }
-  for (const auto& f : faults) {
-    h.macro(f.first).add_fault(f.second);
-    if (own[f.first]) own[f.first]->add_fault(f.second);
-  }
-  std::array<Repair, kNumMems> func{};
-  for (unsigned id : h.present()) func[id] = h.collar_func_repair(id);
-  rm::RunOutcome out = rm::RefModel(h.table()).run(cfg, macros, &func);
-  out.func_repair = func;
-  return out;
-}
-
-uint64_t model_signature(unsigned mem, const rm::MemRun& run) {
-  return uint64_t(mem) | (uint64_t(unsigned(run.sig_status)) << 5) | (run.sig_repair.pack() << 7);
+  return cm::test::predict_faults(h, cfg, touch, faults, seeds);
 }
 
 // Controller-side reads and writes of a run, in issue order
@@ -917,7 +883,7 @@ CM_TEST(meet_abort_and_signature_transfer, kTestTable, 2'000'000) {
         predict(h, run_cfg(ctrl, mask), mask,
                 {{0u, Fault::stuck(cell_of(c, uint32_t(0x5c + ready_at), 4), 1)}});
     if (!h.check(exp.mems[0].sig_offered, "%s: model offers no signature", what)) return;
-    const uint64_t sig = model_signature(0, exp.mems[0]);
+    const uint64_t sig = cm::test::signature_of(0, exp.mems[0]);
     h.configure(ctrl, mask);
     h.sink_ready(0, 100);
     h.start_measured();

@@ -19,6 +19,7 @@
 
 using namespace cm;
 using cm::test::check_landing;
+using cm::test::run_cfg;
 namespace rm = cm::ref;
 
 namespace {
@@ -60,42 +61,11 @@ struct StuckCell {
   int      value;
 };
 
-unsigned serial = 0;
+cm::test::RunSeed seeds{7057, 4099, 65537};
 
-rm::RunCfg run_cfg(uint32_t ctrl, uint32_t mask) {
-  rm::RunCfg c;
-  c.analysis_mode = ctrl & reg::CTRL_MODE;
-  c.use_store     = ctrl & reg::CTRL_ALG;
-  c.repair_en     = ctrl & reg::CTRL_REPAIR_EN;
-  c.spare_en      = ctrl & reg::CTRL_SPARE_EN;
-  c.mem_en        = mask;
-  c.pause_len     = reg::PAUSE_LEN_RESET;
-  return c;
-}
-
-// Fresh arrays on the memories of touch, the same faults in the testbench
-// and the model, and the model's outcome of cfg from the collars' repairs
 rm::RunOutcome predict_faults(Harness& h, const rm::RunCfg& cfg, uint32_t touch,
                               const std::vector<std::pair<unsigned, Fault>>& faults) {
-  ++serial;
-  std::vector<std::unique_ptr<MacroModel>> own(kNumMems);
-  std::vector<MacroModel*> macros(kNumMems, nullptr);
-  for (unsigned id : h.present()) {
-    if (!((touch >> id) & 1u)) continue;
-    const uint64_t seed = h.seed() * 7057ull + id * 4099ull + serial * 65537ull;
-    h.reseed_macro(id, seed);
-    own[id]    = std::make_unique<MacroModel>(h.mem(id), seed);
-    macros[id] = own[id].get();
-  }
-  for (const auto& f : faults) {
-    h.macro(f.first).add_fault(f.second);
-    if (own[f.first]) own[f.first]->add_fault(f.second);
-  }
-  std::array<Repair, kNumMems> func{};
-  for (unsigned id : h.present()) func[id] = h.collar_func_repair(id);
-  rm::RunOutcome out = rm::RefModel(h.table()).run(cfg, macros, &func);
-  out.func_repair = func;
-  return out;
+  return cm::test::predict_faults(h, cfg, touch, faults, seeds);
 }
 
 rm::RunOutcome predict(Harness& h, const rm::RunCfg& cfg, uint32_t touch,
