@@ -110,7 +110,7 @@ DV_SEQ_BIN     := $(DV_SEQ_BUILD)/seq/Vcm_seq_tb
 DV_MODEL_CHECK := $(DV_SEQ_BUILD)/cm_ref_model_test
 DV_CASES       := $(abspath $(DV_DIR)/tests/cases)
 
-DV_SEQ_RTL_SRC  = $(DV_RTL_DIR)/cm_mbist_pkg.sv $(DV_RTL_DIR)/cm_mbist_chip_pkg.sv \
+DV_SEQ_RTL_SRC  = $(DV_RTL_DIR)/cm_repair_pkg.sv $(DV_RTL_DIR)/cm_mbist_pkg.sv $(DV_RTL_DIR)/cm_mbist_chip_pkg.sv \
                   $(DV_RTL_DIR)/cm_clk_gate.sv $(DV_RTL_DIR)/cm_gated_reg.sv \
                   $(sort $(wildcard $(DV_RTL_DIR)/cm_mbist_seq*.sv))
 DV_SEQ_CPP_SRC  = $(DV_DIR)/seq/cm_seq_bench.cpp $(DV_DIR)/model/cm_ref_model.cpp \

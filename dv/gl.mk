@@ -63,8 +63,8 @@ $(GL_FUNC): $(GL_NETLIST) $(GL_STAMP) | gl-tools
 	  rename cm_mbist_top cm_mbist_top_netlist; \
 	  write_verilog -noattr $@"
 
-GL_RTL_SRC  = $(DV_RTL_DIR)/cm_mbist_pkg.sv $(DV_RTL_DIR)/cm_mbist_chip_pkg.sv \
-              $(filter-out %/cm_mbist_pkg.sv,$(addprefix $(DV_RTL_DIR)/,$(shell awk \
+GL_RTL_SRC  = $(DV_RTL_DIR)/cm_repair_pkg.sv $(DV_RTL_DIR)/cm_mbist_pkg.sv $(DV_RTL_DIR)/cm_mbist_chip_pkg.sv \
+              $(filter-out %/cm_mbist_pkg.sv %/cm_repair_pkg.sv,$(addprefix $(DV_RTL_DIR)/,$(shell awk \
                 '!/^[[:space:]]*(\#|\/\/|\+)/ && NF && !seen[$$1]++ { print $$1 }' \
                 $(DV_RTL_DIR)/cm_mbist_collar.f $(DV_RTL_DIR)/cm_mbist_tbus_stage.f 2>/dev/null)))
 # The checkers of the formal proofs bind into units that the netlist no
@@ -103,9 +103,9 @@ GL_X_LOG := $(GL_BUILD)/x/cm_gl_x_tb.log
 
 # Every cell of the library reports its edge-sensitive ifnone paths as not
 # supported, although -gno-specify drops them; those lines are filtered out
-$(GL_X_VVP): $(GL_NETLIST) $(GL_STAMP) $(GL_DIR)/cm_gl_x_tb.sv $(DV_RTL_DIR)/cm_mbist_pkg.sv | gl-tools
+$(GL_X_VVP): $(GL_NETLIST) $(GL_STAMP) $(GL_DIR)/cm_gl_x_tb.sv $(DV_RTL_DIR)/cm_repair_pkg.sv $(DV_RTL_DIR)/cm_mbist_pkg.sv | gl-tools
 	@mkdir -p $(dir $@)
-	$(IVERILOG) -g2012 -gno-specify -s cm_gl_x_tb -o $@ $(DV_RTL_DIR)/cm_mbist_pkg.sv \
+	$(IVERILOG) -g2012 -gno-specify -s cm_gl_x_tb -o $@ $(DV_RTL_DIR)/cm_repair_pkg.sv $(DV_RTL_DIR)/cm_mbist_pkg.sv \
 	  $(GL_DIR)/cm_gl_x_tb.sv $(GL_NETLIST) $(GL_CELL_MODELS) > $(GL_BUILD)/x/iverilog.log 2>&1; \
 	  status=$$?; \
 	  grep -v "sorry: ifnone with an edge-sensitive path is not supported" \

@@ -11,9 +11,9 @@ package cm_mbist_pkg;
   localparam int unsigned MEM_ID_W      = 5;
   localparam int unsigned ADDR_W        = 14;
   localparam int unsigned DATA_W        = 256;
-  localparam int unsigned ROW_W         = 14;
+  localparam int unsigned ROW_W         = cm_repair_pkg::REPAIR_ROW_W;
   localparam int unsigned COL_W         = 3;
-  localparam int unsigned IO_W          = 8;
+  localparam int unsigned IO_W          = cm_repair_pkg::REPAIR_IO_W;
   localparam int unsigned PCOL_W        = 9;
   localparam int unsigned WIDTH_W       = 9;
 
@@ -266,14 +266,9 @@ package cm_mbist_pkg;
   // ---------------------------------------------------------------------------
   // Repair
   // ---------------------------------------------------------------------------
-  localparam int unsigned REPAIR_W = 48;
+  localparam int unsigned REPAIR_W = cm_repair_pkg::REPAIR_W;
 
-  typedef struct packed {
-    logic [1:0][IO_W-1:0]  io_pos;
-    logic [1:0]            io_en;
-    logic [1:0][ROW_W-1:0] row;
-    logic [1:0]            row_en;
-  } cm_repair_t;
+  typedef cm_repair_pkg::cm_repair_t cm_repair_t;
 
   typedef struct packed {
     cm_repair_t          repair;

@@ -1,4 +1,5 @@
 +incdir+.
+cm_repair_pkg.sv
 cm_mbist_pkg.sv
 cm_mbist_chip_pkg.sv
 cm_rst_sync.sv

@@ -11,7 +11,7 @@ BIRA_JOBS   ?= 4
 VERILATOR   ?= verilator
 
 # Packages first, then the analyzer files and the repair unit
-BIRA_RTL_SRC  = $(BIRA_RTL)/cm_mbist_pkg.sv \
+BIRA_RTL_SRC  = $(BIRA_RTL)/cm_repair_pkg.sv $(BIRA_RTL)/cm_mbist_pkg.sv \
                 $(sort $(wildcard $(BIRA_RTL)/cm_mbist_bira*_pkg.sv)) \
                 $(filter-out %_pkg.sv,$(sort $(wildcard $(BIRA_RTL)/cm_mbist_bira*.sv))) \
                 $(BIRA_RTL)/cm_mbist_rep.sv

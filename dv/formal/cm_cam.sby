@@ -28,7 +28,7 @@ timeout 3600
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --no-implicit-memories --top cm_cam_formal cm_mbist_pkg.sv cm_clk_gate.sv cm_rf_1r1w_twin.sv cm_mbist_cam.sv cm_cam_props.sv cm_cam_bind.sv cm_cam_formal.sv
+read_slang -D FORMAL --no-implicit-memories --top cm_cam_formal cm_repair_pkg.sv cm_mbist_pkg.sv cm_clk_gate.sv cm_rf_1r1w_twin.sv cm_mbist_cam.sv cm_cam_props.sv cm_cam_bind.sv cm_cam_formal.sv
 prep -top cm_cam_formal
 
 # Clock gates become flop enables, so one clock serves the proof; the gate's
@@ -57,6 +57,7 @@ opt_clean
 
 [files]
 ../../rtl/cm_assert.svh
+../../rtl/cm_repair_pkg.sv
 ../../rtl/cm_mbist_pkg.sv
 ../../rtl/cm_clk_gate.sv
 cm_rf_1r1w_twin.sv

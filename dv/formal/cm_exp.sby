@@ -28,10 +28,10 @@ progress_full: abc pdr
 reach: smtbmc bitwuzla
 
 [script]
-framing: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
-progress: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal -G WIDTH_MAX=128 cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
-progress_full: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
-reach: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal -G WIDTH_MAX=32 cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
+framing: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal cm_repair_pkg.sv cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
+progress: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal -G WIDTH_MAX=128 cm_repair_pkg.sv cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
+progress_full: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal cm_repair_pkg.sv cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
+reach: read_slang -D FORMAL --no-implicit-memories --top cm_exp_formal -G WIDTH_MAX=32 cm_repair_pkg.sv cm_mbist_pkg.sv cm_mbist_hsc.sv cm_mbist_exp.sv cm_exp_props.sv cm_exp_bind.sv cm_exp_formal.sv
 prep -top cm_exp_formal
 select -assert-none t:$dlatch t:$adlatch %u
 select -assert-none t:$*dff* t:$*dff* w:clk_i %co1:+[CLK] %i %d
@@ -41,6 +41,7 @@ opt_clean
 
 [files]
 ../../rtl/cm_assert.svh
+../../rtl/cm_repair_pkg.sv
 ../../rtl/cm_mbist_pkg.sv
 ../../rtl/cm_mbist_hsc.sv
 ../../rtl/cm_mbist_exp.sv

@@ -51,11 +51,11 @@ def apply(row, rtl_copy):
 
 
 EQY_SCRIPT = """[gold]
-read_slang -D SYNTHESIS {gold}/cm_mbist_pkg.sv {gold}/{file} --top {top}
+read_slang -D SYNTHESIS {gold}/cm_repair_pkg.sv {gold}/cm_mbist_pkg.sv {gold}/{file} --top {top}
 prep -top {top}
 
 [gate]
-read_slang -D SYNTHESIS {gate}/cm_mbist_pkg.sv {gate}/{file} --top {top}
+read_slang -D SYNTHESIS {gate}/cm_repair_pkg.sv {gate}/cm_mbist_pkg.sv {gate}/{file} --top {top}
 prep -top {top}
 
 [strategy sat]
