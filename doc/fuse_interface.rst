@@ -27,7 +27,7 @@ The top level ``cm_fuse_top`` has the parameters and ports listed below.
    Parameter          Default          Description
    ================== ================ =========================================
    FUSE_TABLE         chip fuse table  Fuse table (``cm_fuse_table_t``)
-   ARRAY_BITS         2048             Fuses in the array, a power of two, 64 or more
+   ARRAY_BITS         2048             Fuses in the array, a power of two, 64 to 2048
    T_READ_RESET       4                Reset value of T_READ
    T_PULSE_RESET      640              Reset value of T_PULSE
    T_SETUP_RESET      64               Reset value of T_SETUP
@@ -119,8 +119,9 @@ A signature is taken at a rising edge where ``sig_valid_i`` and
 is allowed (specification section 4.2) and no earlier capture is in progress.
 A signature is captured within 4 cycles of its transfer, and ready is high
 again at most 3 cycles after a transfer while capture stays allowed. A source
-may raise valid at any time and must hold it and the payload until the
-transfer.
+may raise valid at any time and holds it and the payload until the transfer,
+except that it may withdraw an offer on its own abort or reset (the MBIST
+does). Nothing is captured unless valid and ready are high at one edge.
 
 4 Repair output
 ===============
@@ -155,7 +156,7 @@ nothing, in the cases below, and a read that ends with PSLVERR returns zero.
   also set in the error register).
 * A write to a timing register while a sequence runs.
 * A write to IMAGE_HI while capture is refused, or for a memory absent from
-  the table.
+  the table (ABSENT is not set).
 
 5.2 Map
 -------
@@ -231,7 +232,8 @@ A write to IMAGE_LO(m) loads a staging register of the port, whatever m is,
 and never ends with PSLVERR. A read of IMAGE_LO(m) returns the entry's value
 bits 31:0. A write to IMAGE_HI(m) captures the value formed by its bits 15:0
 above the staging register for memory m, as a repaired signature would
-(specification section 4.2). The entries of absent memories read as zero.
+(specification section 4.2). The value bits of an entry that is not valid,
+and every bit of the entries of absent memories, read as zero.
 
 A write to the timing registers takes effect for the next sequence. An
 error cause sets its ERROR bit and IRQ_STATUS.ERROR at the same edge, and a
@@ -269,4 +271,8 @@ each takes effect as it would alone.
    Reset during a load or a distribution              Load starts again after the release, every valid entry
                                                       is sent again
    Signature held valid through a reset               Taken after the read passes of the power-up load
+   Image window read and a capture of the same entry  The read returns the old or the new value. A capture
+                                                      between the reads of IMAGE_LO and IMAGE_HI can give
+                                                      halves of two values
+   ABORT after the last word is verified              No effect, the outcome is OK
    ================================================== ==========================================================

@@ -159,7 +159,7 @@ memory's repair: the entry becomes valid with a zero value.
 
 A memory that needs no repair costs nothing, an unused spare costs one mask
 bit, and every field has the width of its memory. With all four spares used,
-the chip's records are 37 to 45 bits long, and a session that repairs all 32
+the chip's records are 31 to 45 bits long, and a session that repairs all 32
 memories is 1,266 bits long.
 
 3.3 CRC
@@ -231,18 +231,20 @@ pointer P, as below.
    passes, read again and decoded into the image (record pass). A session
    that fails sets CRC in the error register and is skipped. P moves to
    P + L.
-4. A header whose marker is not all ones ends the data at P when every bit
-   from P + 16 to the end of the array is zero. It is stray programmed bits,
-   or a header cut by a reset or a failed fuse, and the next PROGRAM covers it
-   with a filler. STRAY_END is set in the status. Otherwise the header is a
-   format error.
+4. A header whose marker is not all ones ends the data at P, whatever
+   follows it. It is stray programmed bits, or a header cut by a reset, a
+   supply loss or a failed fuse, and the next PROGRAM covers it with a
+   filler. STRAY_END is set in the status. This is safe because the
+   controller never programs past a header that it did not complete, so
+   only stray bits can lie beyond it.
 
 A format error sets FORMAT in the error register and ends the load at that
 header. PROGRAM is then refused until the next load. The record pass writes
 each record's value into its entry with valid set and dirty clear, so a later
 record for a memory replaces an earlier one. A record of a memory absent from
-the table, or a record that runs into the CRC field, is a format error, and
-so are fewer than 9 bits left before the CRC field.
+the table, a record that runs into the CRC field, and 1 to 8 bits left
+before the CRC field are format errors. The records of the session before
+the bad one stay in the image. The order of the memory IDs is not checked.
 
 When the data ends, or at a format error, the read passes are over: every
 valid entry is marked pending, and the append pointer is the bit at which the
@@ -254,20 +256,27 @@ passes wait for nothing outside the block.
 5.2 Outputs and counters
 ------------------------
 
-``load_done_o`` is high when the load's read passes have ended and no entry is
-pending and no transfer is held. ``load_ok_o`` is high when the read passes
-have ended without a CRC or format error. Both are low during reset and from
-the first cycle of a load until its read passes end. SESSIONS counts every
-header read as a session (data, void or failed), and RECORDS every record
-written into the image. Both are cleared when a load starts.
+``load_done_o`` rises when the load's read passes have ended and, for the
+first time after them, no entry is pending and no transfer is held. It then
+stays high until the next load, also when later captures or a DISTRIBUTE
+make entries pending. ``load_ok_o`` is high when the read passes have ended
+without a CRC or format error. Both are low during reset and from the first
+cycle of a load until they are set. SESSIONS counts every header with an
+all-ones marker and a valid length (data, void or failing its CRC), and
+RECORDS every record written into the image. Both are cleared when a load
+starts.
 
 5.3 Load time
 -------------
 
-A word read takes T_READ + 1 cycles, and the decoder takes one bit per cycle.
-Each data session is read twice. A full array of 2,048 bits with 32 repairs is
-therefore loaded in about 4,200 cycles at the chip's timing, and with the
-distribution into an always-ready receiver it meets the budget of 6,400
+A word read takes T_READ + 1 cycles. The decoder takes one bit per cycle,
+and it reads the next word while it decodes the current one, so a pass over
+a session of L bits takes about L cycles plus one word read. Each data
+session is read twice and its header once more. A full array of 2,048 bits
+holding one 1,266-bit session with 32 repairs and void sessions in the rest
+loads in about 4,300 cycles at the chip's timing. The worst layout of the
+format, 49 data sessions of 41 bits, takes about 5,300. With the
+distribution into an always-ready receiver both meet the budget of 6,400
 cycles (100 us) from the release of the internal reset to ``load_done_o``.
 
 6 Distribution
@@ -282,8 +291,12 @@ already holds the older value of that entry. The older value may then go out,
 but the newer one always follows it, so the receiver always ends at the
 image's value, and the repairs are current when no entry is pending.
 
+A memory may be sent more than once. After the last capture of a memory,
+its last transfer carries the image's value.
+
 DISTRIBUTE, and a rising edge of the synchronized ``dist_req_i``, mark every
-valid entry pending. A request during the load's read passes is kept and acts
+valid entry pending. ``dist_req_i`` must be high for at least 2 cycles and low
+for at least 2 cycles between requests. A request during the load's read passes is kept and acts
 when the passes end. None of these changes the image or the fuses. The chip
 drives ``dist_req_i`` from the release of every collar reset and of the MBIST
 reset, which clear or may lose a collar's repair.
@@ -300,43 +313,63 @@ of section 7.2.
 
 1. PROGRAM is refused, and blows nothing, when the synchronized supply-good
    input is low (NO_SUPPLY), when the last load found a format error (FORMAT)
-   or when the array is closed (CLOSED).
+   or when the array is closed (CLOSED). Every cause that applies sets its
+   error bit. The outcome is REFUSED.
 2. The encoder's length pass gives the session length L over the dirty
    entries. With no dirty entry the sequence ends with outcome NOTHING. When
-   L exceeds 2,047 or P + L exceeds ARRAY_BITS it ends with NO_FIT.
+   L exceeds 2,047 or P + L exceeds ARRAY_BITS it ends with outcome REFUSED
+   and NO_FIT.
 3. Blank check. Every word that holds a bit of the range from S = P to
-   S + L - 1 is read, and the bits of the range that read 1 are found. When
-   there are none the sequence goes on at step 5.
+   S + L - 1 is read with a normal read, and the bits of the range that read
+   1 are found. When there are none the sequence goes on at step 5.
 4. Filler. A void filler header is programmed at S (section 7.3). Its length
    F ends past the last bit found, and P and S move to S + F. The sequence
    goes back to step 3 for the new range. When the filler cannot be placed,
-   the sequence ends with NO_FIT.
-5. Program enable is raised, unless it is already high, and held for T_SETUP.
-6. The session header at S (void clear) is programmed, its length bits first
+   the sequence ends with outcome REFUSED and NO_FIT, and the fillers already
+   programmed stay.
+5. The session header at S (void clear) is programmed, its length bits first
    and its marker last, each margin-verified (section 7.2).
-7. The records and the CRC are programmed word by word in ascending order.
-8. On success the dirty bits of the session's entries are cleared, P moves to
+6. The records and the CRC are programmed word by word in ascending order.
+7. On success the dirty bits of the session's entries are cleared, P moves to
    S + L, and LAST_LEN takes L. The outcome is OK.
-9. Program enable is held for T_HOLD after the last pulse and then dropped.
+8. Program enable is held for T_HOLD and then dropped.
+
+Program enable is raised before the first word operation of the first header
+(filler or session) and is held for T_SETUP before the first pulse. It stays
+high until the sequence ends, and then for T_HOLD cycles after the last pulse
+(after the end of its setup when no pulse was given). A sequence that ends
+before any header leaves it low.
+
+Every PROGRAM that is not refused with BUSY runs a sequence: STATUS.SEQ is 2
+for at least one cycle and PROGRAM_END is set when it ends, whatever the
+outcome.
 
 Capture is refused while the sequence runs, so the dirty entries do not
 change. A capture in progress when PROGRAM is accepted completes first and is
-part of the session. SESSIONS counts every session and filler that the
-sequence programmed or voided, and RECORDS the records of a session that
-ended OK.
+part of the session. SESSIONS counts every filler and session past which the
+sequence moved P, and RECORDS the records of a session that ended OK. Both
+add to the load's counts.
 
 7.2 Word operations
 -------------------
 
-To program a set of bits of one word, the controller margin-reads the word and
-gives one pulse to each bit of the set that reads 0, in ascending bit order,
-then margin-reads the word again. It repeats this until every bit of the set
-reads 1, or until a bit that still reads 0 has had as many pulses as the
-pulse limit in this operation. That bit has failed. The supply-good input is
+To program a set of bits of one word, the controller margin-reads the word.
+While a bit of the set reads 0 it gives one pulse to each bit of the set that
+read 0, in ascending bit order, and margin-reads the word once more, whose
+result decides the next round. The operation succeeds when every bit of the
+set reads 1. It fails when a bit of the set still reads 0 after as many
+pulses as the pulse limit in this operation. The supply-good input is
 checked before every pulse. Bits outside the session or filler being
 programmed are never pulsed, and a bit that must stay 0 is never pulsed.
 PULSES counts every pulse and RETRIES every pulse after the first to the same
 bit in one operation.
+
+The void bit is programmed as a set of one bit. When it fails, on the
+failure path of section 7.4 or after an ABORT, the failure is ignored: the
+session is then not void, and the next load skips it because its CRC fails.
+
+A pulse cut short by a reset may leave its fuse programmed, weakly
+programmed or blank.
 
 The header is programmed in two steps: first the bits of the void bit and
 the length that must be 1, word by word, then the marker bits. Because the
@@ -347,10 +380,13 @@ loss or a failed fuse never has an all-ones marker with a wrong length.
 ----------
 
 A filler header has a marker of all ones, its void bit set and a length F.
-F is the smallest length that reaches past the last programmed bit found, at
-least 16, ORed with the length-field bits at S + 5 to S + 15 that already
-read 1, so that the stray bits in its own length field agree with it. When F
-exceeds 2,047 or S + F + L exceeds ARRAY_BITS, the filler cannot be placed.
+F is the smallest value that is at least max(16, B - S + 1), where B is the
+last bit found, and that has a 1 at every bit of the length field (S + 5 to
+S + 15) that already reads 1, so that the stray bits in its own length field
+agree with it. When F exceeds 2,047 or S + F + L exceeds ARRAY_BITS, the
+filler cannot be placed. A stray bit in bit 15 of a header's position (length
+weight 1,024) therefore makes every filler there at least 1,024 bits long,
+which is a limit of the format.
 The filler is programmed as a header (section 7.2, void and length first,
 marker last) and no bit of its body is programmed. Once it is verified it is
 a complete void session, so P already includes it if a later step fails.
@@ -360,14 +396,16 @@ a complete void session, so P already includes it if a later step fails.
 
 A bit that fails, or a supply-good input that is low before a pulse, ends the
 programming of the session or filler at S. The controller then programs the
-void bit at S (not after a supply loss), reads the header back with a normal
-read and parses it as the load does (section 5.1).
+void bit at S (not after a supply loss), reads the header back with a margin read and parses it as the load
+does (section 5.1). The margin read keeps a weakly programmed marker bit from
+being taken as complete.
 
 * A marker of all ones with a valid length L' moves P to S + L'.
 * A marker of all ones with an invalid length closes the array (CLOSED).
-* A marker that is not all ones leaves P at S when every bit from S + 16 to
-  the end of the array reads 0, so the next PROGRAM covers it with a filler.
-  Otherwise the array is closed.
+* A marker that is not all ones leaves P at S, so the next PROGRAM covers it
+  with a filler. When a header has already failed at the same S since the
+  last load, the array is closed instead, because the fuse that failed is
+  needed again.
 
 The outcome is FAILED with PROGRAM (or NO_SUPPLY) in the error register, and
 the dirty bits are kept. A closed array refuses PROGRAM until the next load.
@@ -379,14 +417,18 @@ Repairs already fused still load.
 8.1 Abort
 ---------
 
-ABORT acts only while a program sequence runs. It takes effect at the next
-safe point. Before the first pulse of the session header, and between a
-verified filler and the next step, the sequence ends at once. From the first
-pulse of a header until it is verified, the header is finished first. After
+ABORT acts only while a program sequence runs, before its outcome is known.
+It takes effect at the next safe point. Before the first word operation of a
+header (filler or session) the sequence ends at once. From then until the
+header is verified, the header is finished first: a verified filler then
+ends the sequence, and a verified session header is handled as below. After
 the session header is verified, the pulse in progress finishes, the session
 is voided (its void bit is programmed), P moves to S + L and the sequence
-ends. The outcome is ABORTED and the dirty bits are kept. Program enable is
-held for T_HOLD after the last pulse in every case.
+ends. The outcome is ABORTED and the dirty bits are kept. A header that fails
+while it is finished after an ABORT is handled as in section 7.4, and the
+outcome is FAILED. Once the session's
+last word is verified, and during the failure handling of section 7.4, ABORT
+has no effect. Program enable is held as in section 7.1.
 
 8.2 Reset
 ---------
@@ -398,11 +440,18 @@ values, and the load starts again when the reset releases. A reset that meets
 a program sequence leaves the fuses as below, and no reset or abort loses the
 sessions before it or the rest of the array.
 
-* Before the session header's marker is complete: its body is blank, so the
-  next load ends the data at that header (STRAY_END), and the next PROGRAM
-  covers it with a filler.
-* After the header is complete: the next load skips the partial session by
-  its length, because its CRC fails or its void bit is set.
+* Before the marker of the header being programmed (filler or session) is
+  complete: the next load ends the data at that header (STRAY_END), and the
+  next PROGRAM covers it with a filler.
+* After the session header is complete: the next load skips the partial
+  session by its length, because its CRC fails or its void bit is set. A
+  session cut in its body fails its CRC at every later load, and load_ok
+  stays low.
+
+A reset of the fuse controller alone also discards captured repairs that
+were not yet programmed, as LOAD does, and the load then sends the fused
+values. The chip therefore resets the fuse controller together with the
+MBIST, or runs the MBIST again after a reset of the fuse controller alone.
 
 8.3 Error causes
 ----------------
@@ -420,7 +469,8 @@ writing ones.
    2     NO_FIT         The session, or the session with its filler, does not fit
    3     CRC            The load skipped a session whose CRC check failed
    4     PROGRAM        A fuse did not program within the pulse limit
-   5     CLOSED         PROGRAM refused, or the array closed by a failed header
+   5     CLOSED         PROGRAM refused because the array is closed, or the array
+                        closed by a failed header
    6     UNREPAIRABLE   An unrepairable signature was taken
    7     ABSENT         A repaired signature named a memory absent from the table
    8     BUSY           A command was refused because a sequence was running

@@ -77,12 +77,12 @@ package cm_fuse_pkg;
     c = '0;
     c.row_en = value.row_en;
     c.io_en  = value.io_en;
-    for (int i = 0; i < 2; i++) begin
-      for (int b = 0; b < REPAIR_ROW_W; b++) begin
-        c.row[i][b] = value.row_en[i] && (b < int'(cfg.row_bits)) && value.row[i][b];
+    for (int unsigned i = 0; i < 2; i++) begin
+      for (int unsigned b = 0; b < REPAIR_ROW_W; b++) begin
+        c.row[i][b] = value.row_en[i] && (b < 32'(cfg.row_bits)) && value.row[i][b];
       end
-      for (int b = 0; b < REPAIR_IO_W; b++) begin
-        c.io_pos[i][b] = value.io_en[i] && (b < int'(cfg.io_bits)) && value.io_pos[i][b];
+      for (int unsigned b = 0; b < REPAIR_IO_W; b++) begin
+        c.io_pos[i][b] = value.io_en[i] && (b < 32'(cfg.io_bits)) && value.io_pos[i][b];
       end
     end
     return c;
@@ -90,11 +90,15 @@ package cm_fuse_pkg;
 
   // Record length in bits
   function automatic int unsigned record_len(cm_repair_t value, cm_fuse_cfg_t cfg);
+    int unsigned row_len;
+    int unsigned io_len;
+    row_len = 32'(cfg.row_bits);
+    io_len  = 32'(cfg.io_bits);
     return REC_HEAD_W
-         + (value.row_en[0] ? int'(cfg.row_bits) : 0)
-         + (value.row_en[1] ? int'(cfg.row_bits) : 0)
-         + (value.io_en[0] ? int'(cfg.io_bits) : 0)
-         + (value.io_en[1] ? int'(cfg.io_bits) : 0);
+         + (value.row_en[0] ? row_len : 0)
+         + (value.row_en[1] ? row_len : 0)
+         + (value.io_en[0] ? io_len : 0)
+         + (value.io_en[1] ? io_len : 0);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -173,6 +177,7 @@ package cm_fuse_pkg;
     logic [LEN_W-1:0]    last_len;
     logic [11:0]         append_ptr;
     cm_fuse_pgm_result_e pgm_result;
+    logic                format_lock;
     logic                closed;
     logic                discarded;
     logic                stray_end;
@@ -222,5 +227,19 @@ package cm_fuse_pkg;
     MAC_NO_SUPPLY = 2'd2,
     MAC_STOPPED   = 2'd3
   } cm_fuse_mac_result_e;
+
+  // ---------------------------------------------------------------------------
+  // Word jobs of the controller's sequencer
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    JOB_HEAD   = 3'd0,  // read the 16 header bits at P
+    JOB_TAIL   = 3'd1,  // look for a one from P + 16 to the end of the array
+    JOB_BLANK  = 3'd2,  // look for ones from P to the end of the range
+    JOB_LENGTH = 3'd3,  // program the void and length bits of the header at P
+    JOB_MARKER = 3'd4,  // program the marker of the header at P
+    JOB_VOID   = 3'd5,  // program the void bit at P
+    JOB_BODY   = 3'd6,  // program the encoder's bits from P + 16
+    JOB_MAC    = 3'd7   // one macro operation
+  } cm_fuse_job_e;
 
 endpackage

@@ -1,0 +1,409 @@
+// =============================================================================
+// cm_fuse_dec.sv : session decoder, CRC pass and record pass
+// =============================================================================
+
+`include "cm_assert.svh"
+
+module cm_fuse_dec
+  import cm_repair_pkg::*;
+  import cm_fuse_pkg::*;
+#(
+    parameter  cm_fuse_table_t FUSE_TABLE = cm_fuse_chip_pkg::CHIP_FUSE_TABLE,
+    parameter  int unsigned    ARRAY_BITS = FUSE_BITS,
+    localparam int unsigned    BIT_AW     = unsigned'($clog2(ARRAY_BITS)),
+    localparam int unsigned    WORD_AW    = BIT_AW - WORD_BIT_W
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset as a plain signal
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // One pass over the session at pos_i, len_i bits
+    input  logic              start_i,
+    input  logic              records_i,
+    input  logic [BIT_AW-1:0] pos_i,
+    input  logic [ LEN_W-1:0] len_i,
+    output logic              done_o,
+    output logic              crc_ok_o,
+    output logic              format_err_o,
+
+    // Word reads through the macro sequencer, one outstanding
+    output logic               rd_valid_o,
+    input  logic               rd_ready_i,
+    output logic [WORD_AW-1:0] rd_word_o,
+    input  logic               rd_done_i,
+    input  logic [ WORD_W-1:0] rd_data_i,
+
+    // Records of the record pass, canonical values
+    output logic                      rec_valid_o,
+    output logic       [MEM_ID_W-1:0] rec_mem_o,
+    output cm_repair_t                rec_value_o
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int unsigned FETCH_W = LEN_W + 1 - WORD_BIT_W;
+  localparam int unsigned FIELD_BIT_W = 4;
+  localparam int unsigned MASK_BIT_W = $clog2(REC_MASK_W);
+  localparam int unsigned IO_BIT_W = $clog2(REPAIR_IO_W);
+  localparam int unsigned HEADER_WORDS = HEADER_W / WORD_W;
+
+  `CM_STATIC_ASSERT(s_array_words, ARRAY_BITS >= 64 && (1 << BIT_AW) == ARRAY_BITS)
+  `CM_STATIC_ASSERT(s_header_words, HEADER_WORDS * WORD_W == HEADER_W)
+  `CM_STATIC_ASSERT(s_field_bits,
+                    (1 << FIELD_BIT_W) >= HEADER_W && (1 << FIELD_BIT_W) > REPAIR_ROW_W)
+
+  // The CRC pass reads the header and then the rest of the session, the
+  // record pass the records between the header and the CRC field
+  typedef enum logic [2:0] {
+    FLD_HEADER,
+    FLD_REST,
+    FLD_ID,
+    FLD_MASK,
+    FLD_ROW0,
+    FLD_ROW1,
+    FLD_IO0,
+    FLD_IO1
+  } field_e;
+
+  // ===========================================================================
+  // Pass start
+  // ===========================================================================
+  logic [  LEN_W-1:0] left_start;
+  logic [FETCH_W-1:0] fetch_start;
+  logic [WORD_AW-1:0] word_start;
+
+  assign left_start = records_i ? len_i - LEN_W'(MIN_DATA_LEN) : len_i;
+  assign fetch_start = left_start == '0 ? '0 : FETCH_W'(((LEN_W + 1)'(left_start)
+                     + (LEN_W + 1)'(pos_i[WORD_BIT_W-1:0]) + (LEN_W + 1)'(WORD_W - 1)) >> WORD_BIT_W);
+  assign word_start = pos_i[BIT_AW-1:WORD_BIT_W] + (records_i ? WORD_AW'(HEADER_WORDS) : '0);
+
+  // ===========================================================================
+  // Word buffer
+  // ===========================================================================
+  // Two words: the one being consumed and the next, so a read overlaps the
+  // consumption of the previous word.
+  logic                  busy_q;
+  logic                  stop_q;
+  logic [    WORD_W-1:0] word_q;
+  logic                  word_valid_q;
+  logic [    WORD_W-1:0] next_q;
+  logic                  next_valid_q;
+  logic                  pending_q;
+  logic                  hold_q;
+  logic [   WORD_AW-1:0] rd_word_q;
+  logic [   FETCH_W-1:0] fetch_q;
+  logic [WORD_BIT_W-1:0] index_q;
+  logic                  take;
+  logic                  word_used;
+  logic                  in_bit;
+  logic                  rd_take;
+
+  // A read asked for before the pass stopped is still given to the sequencer
+  assign rd_valid_o = busy_q && !pending_q && !next_valid_q && fetch_q != '0 && (!stop_q || hold_q);
+  assign rd_word_o = rd_word_q;
+  assign rd_take = rd_valid_o && rd_ready_i;
+  assign in_bit = word_q[index_q];
+  assign word_used = take && index_q == WORD_BIT_W'(WORD_W - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q       <= '0;
+      word_valid_q <= 1'b0;
+      next_q       <= '0;
+      next_valid_q <= 1'b0;
+      pending_q    <= 1'b0;
+      hold_q       <= 1'b0;
+      rd_word_q    <= '0;
+      fetch_q      <= '0;
+      index_q      <= '0;
+    end else begin
+      hold_q <= rd_valid_o && !rd_ready_i;
+
+      if (rd_take) begin
+        pending_q <= 1'b1;
+        rd_word_q <= rd_word_q + WORD_AW'(1'b1);
+        fetch_q   <= fetch_q - FETCH_W'(1'b1);
+      end else if (rd_done_i) begin
+        pending_q <= 1'b0;
+      end
+
+      if (take) begin
+        index_q <= index_q + WORD_BIT_W'(1'b1);
+      end
+
+      if (rd_done_i) begin
+        if (word_valid_q && !word_used) begin
+          next_q       <= rd_data_i;
+          next_valid_q <= 1'b1;
+        end else begin
+          word_q       <= rd_data_i;
+          word_valid_q <= 1'b1;
+        end
+      end else if (word_used) begin
+        word_q       <= next_q;
+        word_valid_q <= next_valid_q;
+        next_valid_q <= 1'b0;
+      end
+
+      if (start_i) begin
+        word_valid_q <= 1'b0;
+        next_valid_q <= 1'b0;
+        rd_word_q    <= word_start;
+        fetch_q      <= fetch_start;
+        index_q      <= pos_i[WORD_BIT_W-1:0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Record fields
+  // ===========================================================================
+  logic                           records_q;
+  field_e                         field_q;
+  logic         [FIELD_BIT_W-1:0] bit_q;
+  logic         [   MEM_ID_W-1:0] id_q;
+  cm_repair_t                     value_q;
+  cm_fuse_cfg_t                   cfg;
+  logic         [FIELD_BIT_W-1:0] last_bit;
+  logic         [ REC_MASK_W-1:0] use_mask;
+  logic         [ REC_MASK_W-1:0] later_fields;
+  field_e                         next_field;
+
+  assign cfg = FUSE_TABLE[id_q];
+
+  always_comb begin
+    unique case (field_q)
+      FLD_ID:               last_bit = FIELD_BIT_W'(MEM_ID_W - 1);
+      FLD_MASK:             last_bit = FIELD_BIT_W'(REC_MASK_W - 1);
+      FLD_ROW0, FLD_ROW1:   last_bit = cfg.row_bits - FIELD_BIT_W'(1'b1);
+      FLD_IO0, FLD_IO1:     last_bit = cfg.io_bits - FIELD_BIT_W'(1'b1);
+      FLD_HEADER, FLD_REST: last_bit = FIELD_BIT_W'(HEADER_W - 1);
+    endcase
+  end
+
+  // The last mask bit decides the next field in the cycle it is read
+  always_comb begin
+    use_mask = {value_q.io_en, value_q.row_en};
+    if (field_q == FLD_MASK) begin
+      use_mask[bit_q[MASK_BIT_W-1:0]] = in_bit;
+    end
+
+    unique case (field_q)
+      FLD_MASK: later_fields = 4'b1111;
+      FLD_ROW0: later_fields = 4'b1110;
+      FLD_ROW1: later_fields = 4'b1100;
+      FLD_IO0: later_fields = 4'b1000;
+      FLD_HEADER, FLD_REST, FLD_ID, FLD_IO1: later_fields = 4'b0000;
+    endcase
+    later_fields = later_fields & use_mask;
+
+    if (later_fields[USE_ROW0]) begin
+      next_field = FLD_ROW0;
+    end else if (later_fields[USE_ROW1]) begin
+      next_field = FLD_ROW1;
+    end else if (later_fields[USE_IO0]) begin
+      next_field = FLD_IO0;
+    end else if (later_fields[USE_IO1]) begin
+      next_field = FLD_IO1;
+    end else begin
+      next_field = FLD_ID;
+    end
+  end
+
+  // ===========================================================================
+  // Field sequencer
+  // ===========================================================================
+  logic [LEN_W-1:0] left_q;
+  logic [CRC_W-1:0] crc_q;
+  logic             err_q;
+  logic             done_q;
+  logic             rec_valid_q;
+  logic             finish;
+  logic             fail;
+  logic             field_end;
+  logic             crc_take;
+
+  // Bits run out inside a record when the record meets the CRC field, which
+  // also covers fewer than 9 bits left before it
+  always_comb begin
+    take   = 1'b0;
+    finish = 1'b0;
+    fail   = 1'b0;
+    if (busy_q && !stop_q) begin
+      if (left_q == '0) begin
+        finish = 1'b1;
+        fail   = records_q && !(field_q == FLD_ID && bit_q == '0);
+      end else if (field_q == FLD_MASK && !cfg.present) begin
+        finish = 1'b1;
+        fail   = 1'b1;
+      end else begin
+        take = word_valid_q;
+      end
+    end
+  end
+
+  assign field_end = take && field_q != FLD_REST && bit_q == last_bit;
+  assign crc_take     = take && !records_q && !(field_q == FLD_HEADER && bit_q == FIELD_BIT_W'(VOID_POS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q      <= 1'b0;
+      stop_q      <= 1'b0;
+      records_q   <= 1'b0;
+      field_q     <= FLD_HEADER;
+      bit_q       <= '0;
+      left_q      <= '0;
+      crc_q       <= CRC_INIT;
+      err_q       <= 1'b0;
+      done_q      <= 1'b0;
+      rec_valid_q <= 1'b0;
+    end else begin
+      done_q      <= 1'b0;
+      rec_valid_q <= 1'b0;
+
+      if (take) begin
+        left_q <= left_q - LEN_W'(1'b1);
+        bit_q  <= bit_q + FIELD_BIT_W'(1'b1);
+      end
+
+      if (crc_take) begin
+        crc_q <= {crc_q[CRC_W-2:0], 1'b0} ^ ((in_bit ^ crc_q[CRC_W-1]) ? CRC_POLY : '0);
+      end
+
+      if (field_end) begin
+        bit_q <= '0;
+        unique case (field_q)
+          FLD_HEADER: field_q <= FLD_REST;
+          FLD_ID:     field_q <= FLD_MASK;
+          FLD_REST:   field_q <= FLD_REST;
+          FLD_MASK, FLD_ROW0, FLD_ROW1, FLD_IO0, FLD_IO1: begin
+            field_q     <= next_field;
+            rec_valid_q <= next_field == FLD_ID;
+          end
+        endcase
+      end
+
+      if (finish) begin
+        stop_q <= 1'b1;
+        err_q  <= fail;
+      end
+
+      if (stop_q && !rd_valid_o && !pending_q) begin
+        busy_q <= 1'b0;
+        stop_q <= 1'b0;
+        done_q <= 1'b1;
+      end
+
+      if (start_i) begin
+        busy_q    <= 1'b1;
+        stop_q    <= 1'b0;
+        records_q <= records_i;
+        field_q   <= records_i ? FLD_ID : FLD_HEADER;
+        bit_q     <= '0;
+        left_q    <= left_start;
+        crc_q     <= CRC_INIT;
+        err_q     <= 1'b0;
+      end
+    end
+  end
+
+  // Record value, cleared at each record's first bit and filled one field
+  // bit per cycle at the memory's widths
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_q    <= '0;
+      value_q <= '0;
+    end else if (take) begin
+      unique case (field_q)
+        FLD_ID: begin
+          id_q <= {in_bit, id_q[MEM_ID_W-1:1]};
+          if (bit_q == '0) begin
+            value_q <= '0;
+          end
+        end
+        FLD_MASK: begin
+          if (bit_q[1]) begin
+            value_q.io_en[bit_q[0]] <= in_bit;
+          end else begin
+            value_q.row_en[bit_q[0]] <= in_bit;
+          end
+        end
+        FLD_ROW0: value_q.row[0][bit_q] <= in_bit;
+        FLD_ROW1: value_q.row[1][bit_q] <= in_bit;
+        FLD_IO0: value_q.io_pos[0][bit_q[IO_BIT_W-1:0]] <= in_bit;
+        FLD_IO1: value_q.io_pos[1][bit_q[IO_BIT_W-1:0]] <= in_bit;
+        FLD_HEADER, FLD_REST: ;
+      endcase
+    end
+  end
+
+  assign done_o       = done_q;
+  assign crc_ok_o     = crc_q == '0;
+  assign format_err_o = err_q;
+  assign rec_valid_o  = rec_valid_q;
+  assign rec_mem_o    = id_q;
+  assign rec_value_o  = value_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // Word range of the running pass, for checks only
+  logic [BIT_AW:0] first_bit_q;
+  logic [BIT_AW:0] end_bit_q;
+  logic [BIT_AW:0] read_bit;
+
+  assign read_bit = {1'b0, rd_word_o, WORD_BIT_W'(0)};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_bit_q <= '0;
+      end_bit_q   <= '0;
+    end else if (start_i) begin
+      first_bit_q <= (BIT_AW + 1)'(pos_i) + (records_i ? (BIT_AW + 1)'(HEADER_W) : '0);
+      end_bit_q   <= (BIT_AW + 1)'(pos_i) + (BIT_AW + 1)'(len_i)
+                   - (records_i ? (BIT_AW + 1)'(CRC_W) : '0);
+    end
+  end
+
+  `CM_ASSERT_HANDSHAKE(a_rd, rd_valid_o, rd_ready_i, rd_word_o, clk_i, rst_ni)
+  `CM_ASSERT(a_start_idle, start_i |-> !busy_q, clk_i, rst_ni)
+  `CM_ASSERT(
+      a_start_session,
+      start_i |-> len_i >= LEN_W'(MIN_DATA_LEN) && (BIT_AW + 1)'(pos_i) + (BIT_AW + 1)'(len_i) <= (BIT_AW + 1)'(ARRAY_BITS),
+      clk_i, rst_ni)
+  `CM_ASSERT(a_read_in_session,
+             rd_valid_o |-> read_bit < end_bit_q && read_bit + (BIT_AW + 1)'(WORD_W) > first_bit_q,
+             clk_i, rst_ni)
+  `CM_ASSERT(a_done_expected, rd_done_i |-> pending_q, clk_i, rst_ni)
+  `CM_ASSERT(a_one_outstanding, pending_q |-> !rd_valid_o && !next_valid_q, clk_i, rst_ni)
+  `CM_ASSERT(a_buffer_order, next_valid_q |-> word_valid_q, clk_i, rst_ni)
+  `CM_ASSERT(a_idle_quiet, !busy_q |-> !rd_valid_o && !pending_q, clk_i, rst_ni)
+  `CM_ASSERT(a_all_read, done_o && !format_err_o |-> fetch_q == '0, clk_i, rst_ni)
+  `CM_ASSERT(a_crc_pass_fields, busy_q && !records_q |-> field_q inside {FLD_HEADER, FLD_REST},
+             clk_i, rst_ni)
+  `CM_ASSERT(a_record_pass_fields,
+             busy_q && records_q |-> !(field_q inside {FLD_HEADER, FLD_REST}), clk_i, rst_ni)
+  `CM_ASSERT(a_record_present, rec_valid_o |-> FUSE_TABLE[rec_mem_o].present && records_q, clk_i,
+             rst_ni)
+  `CM_ASSERT(a_record_canonical, rec_valid_o |-> rec_value_o == canonical(rec_value_o,
+                                                                          FUSE_TABLE[rec_mem_o]),
+             clk_i, rst_ni)
+  `CM_ASSERT(a_record_before_done, rec_valid_o |-> busy_q && !done_o, clk_i, rst_ni)
+  `CM_ASSERT_KNOWN(a_rd_valid_known, rd_valid_o, clk_i, rst_ni)
+  `CM_ASSERT_KNOWN(a_done_known, done_o, clk_i, rst_ni)
+  `CM_ASSERT_KNOWN(a_rec_valid_known, rec_valid_o, clk_i, rst_ni)
+  `CM_ASSERT_KNOWN(a_bit_known, take && in_bit, clk_i, rst_ni)
+  `CM_COVER(c_wait_data, busy_q && !stop_q && left_q != '0 && !word_valid_q, clk_i, rst_ni)
+  `CM_COVER(c_both_words, next_valid_q, clk_i, rst_ni)
+  `CM_COVER(c_drain_read, stop_q && pending_q, clk_i, rst_ni)
+  `CM_COVER(c_absent, finish && fail && field_q == FLD_MASK, clk_i, rst_ni)
+  `CM_COVER(c_into_crc, finish && fail && field_q != FLD_MASK, clk_i, rst_ni)
+  `CM_COVER(c_crc_fail, done_o && !records_q && !crc_ok_o, clk_i, rst_ni)
+  `CM_COVER(c_empty_mask, field_end && field_q == FLD_MASK && next_field == FLD_ID, clk_i, rst_ni)
+`endif
+
+endmodule
