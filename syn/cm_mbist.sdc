@@ -52,3 +52,12 @@ set start_pin [get_ports -quiet start_i]
 if {[llength $start_pin] > 0} {
   set_false_path -from $start_pin
 }
+
+# The fuse controller's distribute request and supply-good inputs come from
+# other reset and supply domains and feed only two-flop synchronizers.
+foreach async_pin {dist_req_i fuse_supply_ok_i} {
+  set pin [get_ports -quiet $async_pin]
+  if {[llength $pin] > 0} {
+    set_false_path -from $pin
+  }
+}

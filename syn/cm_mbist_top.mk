@@ -2,7 +2,7 @@
 # cm_mbist_top.mk : OpenROAD flow configuration of every block
 # =============================================================================
 
-# CM_BLOCK selects the block: controller, collar or tbus_stage
+# CM_BLOCK selects the block: controller, collar, tbus_stage or fuse
 CM_ROOT  ?= $(abspath $(dir $(DESIGN_CONFIG))..)
 CM_BLOCK ?= controller
 
@@ -65,6 +65,16 @@ else ifeq ($(CM_BLOCK),tbus_stage)
   export CORE_AREA          = 40 40 400 400
   export PLACE_DENSITY      = 0.40
 
+else ifeq ($(CM_BLOCK),fuse)
+  # The repair-fuse controller; the fuse macro stays outside the block
+  export DESIGN_NAME      = cm_fuse_top
+  export VERILOG_FILES    = $(call cm_rtl,cm_fuse_top)
+  export SYNTH_KEEP_MODULES = \
+    $(foreach unit,regs ctrl image enc dec mac dist, \
+      cm_fuse_$(unit)$$cm_fuse_top.u_$(unit))
+  export CORE_UTILIZATION = 40
+  export PLACE_DENSITY    = 0.55
+
 else
-  $(error CM_BLOCK must be controller, collar or tbus_stage)
+  $(error CM_BLOCK must be controller, collar, tbus_stage or fuse)
 endif

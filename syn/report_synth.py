@@ -15,16 +15,29 @@ from pathlib import Path
 # Cell budget of each group of units and the instances that it covers
 CONTROLLER_BUDGETS = [
     ("Register port", ["u_regs"], 1500),
-    ("Sequencer with store and ROM", ["u_seq"], 3500),
+    ("Sequencer with store and ROM", ["u_seq"], 3800),
     ("Address and data generators", ["u_addr", "u_bkg_write"], 1700),
-    ("Test bus master and comparator", ["u_tbus", "u_cmp"], 3000),
-    ("CAM with payload store", ["u_cam"], 10000),
-    ("Compressor and exporter", ["u_exp", "u_exp.u_hsc"], 2300),
-    ("Analyzer with queue, and repair unit", ["u_bira", "u_rep"], 4500),
+    ("Test bus master, comparator and expected-data generator", ["u_tbus", "u_cmp"], 7000),
+    ("CAM with payload store", ["u_cam"], 9300),
+    ("Compressor and exporter", ["u_exp", "u_exp.u_hsc"], 1200),
+    ("Analyzer with queue, and repair unit", ["u_bira", "u_rep"], 5000),
+]
+
+# The fuse controller's budget is for the whole block; its units are listed
+# without guides of their own
+FUSE_UNITS = [
+    ("Register port", ["u_regs"], None),
+    ("Controller", ["u_ctrl"], None),
+    ("Repair image", ["u_image"], None),
+    ("Session encoder", ["u_enc"], None),
+    ("Session decoder", ["u_dec"], None),
+    ("Macro sequencer", ["u_mac"], None),
+    ("Distributor", ["u_dist"], None),
 ]
 
 BLOCKS = {
     "controller": ("cm_mbist_top", 30000, CONTROLLER_BUDGETS),
+    "fuse": ("cm_fuse_top", 6000, FUSE_UNITS),
     "collar": ("cm_mbist_collar", 1500, []),
     "tbus_stage": ("cm_mbist_tbus_stage", None, []),
 }

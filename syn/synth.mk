@@ -4,8 +4,8 @@
 
 SYN_BUILD   ?= $(BUILD)/syn
 SYN_CONFIG  := $(abspath syn/cm_mbist_top.mk)
-SYN_BLOCKS  ?= controller collar
-PNR_BLOCKS  ?= collar tbus_stage controller
+SYN_BLOCKS  ?= controller collar fuse
+PNR_BLOCKS  ?= collar tbus_stage controller fuse
 PYTHON      ?= python3
 
 # One flow run of a block; abc hangs with a long TMPDIR
@@ -17,6 +17,7 @@ syn_reports = $(SYN_BUILD)/$(1)/reports/ihp-sg13g2/$(2)/base
 syn_top_controller := cm_mbist_top
 syn_top_collar     := cm_mbist_collar
 syn_top_tbus_stage := cm_mbist_tbus_stage
+syn_top_fuse       := cm_fuse_top
 
 .PHONY: synth pnr syn-flow-home $(addprefix synth-,$(PNR_BLOCKS)) $(addprefix pnr-,$(PNR_BLOCKS))
 
