@@ -274,7 +274,7 @@ and it reads the next word while it decodes the current one, so a pass over
 a session of L bits takes about L cycles plus one word read. Each data
 session is read twice and its header once more. A full array of 2,048 bits
 holding one 1,266-bit session with 32 repairs and void sessions in the rest
-loads in about 4,300 cycles at the chip's timing. The worst layout of the
+loads in about 2,600 cycles at the chip's timing. The worst layout of the
 format, 49 data sessions of 41 bits, takes about 5,300. With the
 distribution into an always-ready receiver both meet the budget of 6,400
 cycles (100 us) from the release of the internal reset to ``load_done_o``.
@@ -336,8 +336,9 @@ of section 7.2.
 
 Program enable is raised before the first word operation of the first header
 (filler or session) and is held for T_SETUP before the first pulse. It stays
-high until the sequence ends, and then for T_HOLD cycles after the last pulse
-(after the end of its setup when no pulse was given). A sequence that ends
+high until the sequence ends, and then for T_HOLD cycles after the last
+cycle of the last pulse (after the last cycle of its setup, c + max(T_SETUP,
+1) - 1, when no pulse was given). A sequence that ends
 before any header leaves it low.
 
 Every PROGRAM that is not refused with BUSY runs a sequence: STATUS.SEQ is 2
@@ -383,8 +384,8 @@ A filler header has a marker of all ones, its void bit set and a length F.
 F is the smallest value that is at least max(16, B - S + 1), where B is the
 last bit found, and that has a 1 at every bit of the length field (S + 5 to
 S + 15) that already reads 1, so that the stray bits in its own length field
-agree with it. When F exceeds 2,047 or S + F + L exceeds ARRAY_BITS, the
-filler cannot be placed. A stray bit in bit 15 of a header's position (length
+agree with it. When S + F + L exceeds ARRAY_BITS, the filler cannot be
+placed. A stray bit in bit 15 of a header's position (length
 weight 1,024) therefore makes every filler there at least 1,024 bits long,
 which is a limit of the format.
 The filler is programmed as a header (section 7.2, void and length first,
@@ -403,9 +404,9 @@ being taken as complete.
 * A marker of all ones with a valid length L' moves P to S + L'.
 * A marker of all ones with an invalid length closes the array (CLOSED).
 * A marker that is not all ones leaves P at S, so the next PROGRAM covers it
-  with a filler. When a header has already failed at the same S since the
-  last load, the array is closed instead, because the fuse that failed is
-  needed again.
+  with a filler. When a fuse of a header has already failed at the same S
+  since the last load, the array is closed instead, because the fuse that
+  failed is needed again. A supply loss is not a failed fuse.
 
 The outcome is FAILED with PROGRAM (or NO_SUPPLY) in the error register, and
 the dirty bits are kept. A closed array refuses PROGRAM until the next load.
@@ -417,18 +418,21 @@ Repairs already fused still load.
 8.1 Abort
 ---------
 
-ABORT acts only while a program sequence runs, before its outcome is known.
-It takes effect at the next safe point. Before the first word operation of a
-header (filler or session) the sequence ends at once. From then until the
-header is verified, the header is finished first: a verified filler then
-ends the sequence, and a verified session header is handled as below. After
-the session header is verified, the pulse in progress finishes, the session
-is voided (its void bit is programmed), P moves to S + L and the sequence
-ends. The outcome is ABORTED and the dirty bits are kept. A header that fails
-while it is finished after an ABORT is handled as in section 7.4, and the
-outcome is FAILED. Once the session's
-last word is verified, and during the failure handling of section 7.4, ABORT
-has no effect. Program enable is held as in section 7.1.
+ABORT acts only while a program sequence runs. It is kept until the next
+safe point. The safe points are the start of each header (filler or
+session), where the sequence ends at once, and, after the session header is
+verified, every point before a pulse of the body. There the session is
+voided (its void bit is programmed), P moves to S + L and the sequence ends.
+The outcome is ABORTED and the dirty bits are kept. A header that has begun
+is finished first, and a verified filler then ends the sequence at the start
+of the next header. An ABORT that arrives during the length pass or a blank
+check waits for the next safe point, so a sequence that ends with NOTHING or
+REFUSED before it keeps that outcome. A pulse in progress always finishes.
+
+A session that needs no further pulse after the ABORT ends OK. A fuse that
+fails before the next safe point, also in a header finished after an ABORT,
+is handled as in section 7.4, and the outcome is FAILED. ABORT has no effect
+during the failure handling. Program enable is held as in section 7.1.
 
 8.2 Reset
 ---------
