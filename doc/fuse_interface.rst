@@ -107,6 +107,10 @@ is taken after the load's read passes. An APB transfer in progress when
 PENABLE when the internal reset releases is seen as a new transfer whose
 first access cycle is the first cycle after the release.
 
+``test_en_i`` opens every clock gate of the image's register file, so that a
+scan test sees its latches follow the write data register. It must be low in
+functional operation.
+
 ``dist_req_i`` and ``fuse_supply_ok_i`` are synchronized by two flops that
 reset to low. A rising edge of the synchronized request is a distribute
 request, so a request held high through reset is seen once after it.
@@ -138,8 +142,8 @@ offered within 3 cycles.
 5.1 Access
 ----------
 
-The APB4 port is 32 bits wide. An access to a register takes exactly one wait
-state: PREADY is low in the first cycle of the access phase and high in the
+The APB4 port is 32 bits wide. An access to a register, or to an address not
+in the map, takes exactly one wait state: PREADY is low in the first cycle of the access phase and high in the
 second. A read of the image window takes 1 to 6 wait states, because it
 shares the image's read port, and a write of IMAGE_HI takes 1 to 6 wait
 states, because it waits for the capture to be taken. Read data is taken, and
