@@ -91,8 +91,9 @@ cycles and at most 3 pulses per fuse.
                         d + T_HOLD, where d is the last cycle of the last pulse.
    Pulse                ``fuse_pulse_o`` is high for exactly T_PULSE cycles, with the
                         fuse's bit address stable in ``fuse_addr_o``, and only while program
-                        enable is high and the synchronized supply-good input is high in
-                        the cycle in which the pulse rises.
+                        enable is high. The synchronized supply-good input is high in the
+                        cycle before the pulse rises, because the pulse is driven straight
+                        from a flop, so that it cannot glitch.
    Spacing              Strobe and pulse are never high in one cycle, and at least one
                         cycle with neither lies between any two of them.
    Reset                Strobe, pulse and program enable are low in every cycle in which
