@@ -233,13 +233,12 @@ package cm_fuse_pkg;
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
     JOB_HEAD   = 3'd0,  // read the 16 header bits at P
-    JOB_TAIL   = 3'd1,  // look for a one from P + 16 to the end of the array
-    JOB_BLANK  = 3'd2,  // look for ones from P to the end of the range
-    JOB_LENGTH = 3'd3,  // program the void and length bits of the header at P
-    JOB_MARKER = 3'd4,  // program the marker of the header at P
-    JOB_VOID   = 3'd5,  // program the void bit at P
-    JOB_BODY   = 3'd6,  // program the encoder's bits from P + 16
-    JOB_MAC    = 3'd7   // one macro operation
+    JOB_BLANK  = 3'd1,  // look for ones from P to the end of the range
+    JOB_LENGTH = 3'd2,  // program the void and length bits of the header at P
+    JOB_MARKER = 3'd3,  // program the marker of the header at P
+    JOB_VOID   = 3'd4,  // program the void bit at P
+    JOB_BODY   = 3'd5,  // program the encoder's bits from P + 16
+    JOB_MAC    = 3'd6   // one macro operation
   } cm_fuse_job_e;
 
 endpackage
