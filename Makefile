@@ -9,7 +9,7 @@ YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
 
 # Shipped builds: file list and top module
-BUILDS          := cm_mbist_top cm_mbist_collar cm_mbist_tbus_stage
+BUILDS          := cm_mbist_top cm_mbist_collar cm_mbist_tbus_stage cm_fuse_top
 LINT_WAIVERS    := rtl/cm_lint_waivers.vlt
 # The package is shared by every build, and each build uses a subset of it.
 # Outputs connected by name to nothing are left open on purpose.

@@ -30,3 +30,13 @@ proc
 opt_clean
 check -assert
 select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u
+design -reset
+
+# Repair-fuse controller
+read_slang -D SYNTHESIS -F rtl/cm_fuse_top.f --top cm_fuse_top
+hierarchy -check -top cm_fuse_top
+proc
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u a:src=*cm_clk_gate.sv* %d a:src=*cm_rf_1r1w.sv* %d
+select -assert-any t:$dlatch a:src=*cm_rf_1r1w.sv* %i
