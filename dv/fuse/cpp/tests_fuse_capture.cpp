@@ -1,0 +1,399 @@
+// =============================================================================
+// tests_fuse_capture.cpp : signature capture, image writes and their meetings
+// =============================================================================
+
+#include <algorithm>
+#include <cstdio>
+
+#include "cm_fuse_harness.h"
+
+using namespace cm::fuse;
+
+namespace {
+
+constexpr uint64_t kEnableBits = 0x3ull | (0x3ull << 30);
+
+unsigned pick_mem(Harness& h) {
+  const std::vector<unsigned> m = present_mems(h.table());
+  return m[h.rand(m.size())];
+}
+
+// The same canonical value with noise in every bit that canonical() clears
+uint64_t noisy(Harness& h, unsigned mem, uint64_t v) {
+  const uint64_t all = make_repair(repair_row_en(v), 0x3fff, 0x3fff, repair_io_en(v), 0xff, 0xff);
+  const uint64_t foot = h.table().canonical(int(mem), all) | kEnableBits;
+  return v | (h.rng()() & kRepairMask & ~foot);
+}
+
+// Last transfer of a memory at or after a cycle, nullptr when none
+const RepTransfer* last_sent(Harness& h, unsigned mem, uint64_t from = 0) {
+  const RepTransfer* last = nullptr;
+  for (const RepTransfer& t : h.rep_log())
+    if (t.mem == mem && t.cycle >= from) last = &t;
+  return last;
+}
+
+void image_write(Harness& h, unsigned mem, uint64_t value) {
+  h.wr(reg::image_lo(mem), uint32_t(value));
+  h.wr(reg::image_hi(mem), uint32_t(value >> 32));
+}
+
+void blank_start(Harness& h) {
+  h.power_up();
+  h.wait_quiet(50'000);
+}
+
+}  // namespace
+
+// =============================================================================
+// Kinds of capture
+// =============================================================================
+CM_TEST(capture_kinds, kShort, 100'000) {
+  blank_start(h);
+  h.check_state("blank");
+
+  // Repaired, with noise outside the memory's fields
+  const unsigned a = pick_mem(h);
+  const uint64_t va = h.table().canonical(int(a), full_repair(h.rng()));
+  h.capture(a, SigStatus::REPAIRED, noisy(h, a, va));
+  h.wait_quiet(20'000);
+  h.check_state("repaired signature");
+  const RepTransfer* ta = last_sent(h, a);
+  h.check(ta && ta->value == va, "memory %u not sent its canonical value", a);
+
+  // The same canonical value again changes nothing and sends nothing
+  const size_t sent = h.rep_log().size();
+  const uint64_t again = noisy(h, a, va);
+  h.check(h.table().canonical(int(a), again) == va, "test value not canonical-equal");
+  h.capture(a, SigStatus::REPAIRED, again);
+  h.wait_quiet(20'000);
+  h.check(h.rep_log().size() == sent, "an unchanged value was sent again");
+  h.check_state("unchanged value");
+
+  // Unrepairable, untested and pass
+  const unsigned b = pick_mem(h);
+  h.capture(b, SigStatus::UNREPAIRABLE, full_repair(h.rng()));
+  h.capture(b, SigStatus::UNTESTED, full_repair(h.rng()));
+  h.capture(a, SigStatus::PASS, full_repair(h.rng()));
+  h.wait_quiet(20'000);
+  h.check(h.rep_log().size() == sent, "unrepairable, untested or pass changed the image");
+  h.check_state("unrepairable, untested and pass");
+
+  // A value with no enable is a valid zero entry
+  h.capture(a, SigStatus::REPAIRED, h.rng()() & kRepairMask & ~kEnableBits);
+  h.wait_quiet(20'000);
+  h.check(h.model().entry(int(a)).valid && h.model().entry(int(a)).value == 0, "model: cleared entry");
+  h.check_state("cleared repair");
+
+  // Image window write, bits 47:32 from IMAGE_HI above the staged IMAGE_LO
+  const unsigned c = pick_mem(h);
+  const uint64_t vc = random_repair(h.rng());
+  image_write(h, c, vc);
+  h.wait_quiet(20'000);
+  h.check_state("image window write");
+  const RepTransfer* tc = last_sent(h, c);
+  h.check(tc && tc->value == h.table().canonical(int(c), vc), "memory %u not sent the written value", c);
+
+  // Absent memories: taken, ABSENT, no change; image writes refused; reads zero
+  if (h.build() == Build::TABLE) {
+    unsigned absent = 0;
+    while (h.table().present(int(absent))) ++absent;
+    h.capture(absent, SigStatus::REPAIRED, full_repair(h.rng()));
+    h.wait_quiet(20'000);
+    h.wr(reg::image_lo(absent), 0xffffffffu);
+    h.wr_err(reg::image_hi(absent), 0xffffu, "absent memory");
+    h.wait_quiet(20'000);
+    h.check_state("absent memory");
+    h.check(h.model().errors() & kErrAbsent, "model: ABSENT");
+  }
+}
+
+// =============================================================================
+// Capture rate with valid held and the receiver stalled
+// =============================================================================
+CM_TEST(capture_rate, kFast | kChip, 100'000) {
+  blank_start(h);
+  h.rep_force(0);
+  const size_t first = h.sig_log().size();
+  const unsigned n = 96;
+  for (unsigned i = 0; i < n; ++i) {
+    const unsigned m = pick_mem(h);
+    const SigStatus st = i % 9 == 4 ? SigStatus::UNREPAIRABLE : i % 11 == 7 ? SigStatus::PASS
+                                                                            : SigStatus::REPAIRED;
+    h.sig_push(m, st, full_repair(h.rng()));
+  }
+  h.wait_until([&] { return h.sig_idle(); }, 20 * n);
+  const auto& log = h.sig_log();
+  h.check(log.size() - first == n, "%zu of %u signatures taken with the receiver stalled",
+          log.size() - first, n);
+  uint64_t worst = 0;
+  for (size_t i = first + 1; i < log.size(); ++i) worst = std::max(worst, log[i].cycle - log[i - 1].cycle);
+  const double mean = log.size() > first + 1
+                          ? double(log.back().cycle - log[first].cycle) / double(log.size() - first - 1)
+                          : 0.0;
+  h.measure("capture with valid held: %.2f cycles per signature on average, %llu at most (budget 4)",
+            mean, (unsigned long long)worst);
+  h.check(worst <= 4, "signatures taken %llu cycles apart with valid held, budget 4",
+          (unsigned long long)worst);
+
+  h.rep_pattern(100);
+  h.wait_quiet(50'000);
+  h.check_state("after the stalled captures");
+}
+
+// =============================================================================
+// Refusal during the load's read passes and during PROGRAM
+// =============================================================================
+CM_TEST(capture_refused_load, kShort, 100'000) {
+  int at = 0;
+  for (int s = 0; s < 4; ++s) at = preload(h, session_of(h.table(), random_records(h, 12, true)), at);
+
+  // Signatures waiting from before the release; an image write during the passes
+  const unsigned m = pick_mem(h);
+  h.sig_push(m, SigStatus::REPAIRED, full_repair(h.rng()));
+  h.sig_push(pick_mem(h), SigStatus::REPAIRED, full_repair(h.rng()));
+  h.power_up();
+  h.cycle(20);
+  h.wr(reg::image_lo(m), 0x12345678u);
+  const ApbResult r = h.apb_write(reg::image_hi(m), 0x0000beefu);
+  h.check(r.err, "IMAGE_HI write during the load's read passes without PSLVERR");
+  h.check(h.sig_log().empty(), "signature taken during the read passes");
+  h.wait_quiet(100'000);
+  h.check(h.sig_log().size() == 2, "waiting signatures not taken after the load");
+  if (h.sig_log().size() == 2)
+    h.check(h.sig_log()[0].cycle > h.release_cycle(), "signature taken before the load");
+  h.check_state("captures after the read passes");
+}
+
+CM_TEST(capture_refused_program, kShort, 100'000) {
+  blank_start(h);
+  for (const Record& r : random_records(h, 4, true)) h.capture(unsigned(r.mem), SigStatus::REPAIRED, r.value);
+  h.wait_quiet(20'000);
+
+  // Signature offered and image write tried while the sequence runs
+  const size_t taken = h.sig_log().size();
+  h.wr(reg::CMD, reg::CMD_PROGRAM);
+  const unsigned m = pick_mem(h);
+  h.sig_push(m, SigStatus::REPAIRED, full_repair(h.rng()), 10);
+  h.wait_until([&] { return h.pulse_rises() > 3; }, 100'000);
+  h.wr(reg::image_lo(m), 0xcafef00du);
+  const ApbResult r = h.apb_write(reg::image_hi(m), 0x1234u);
+  h.check(r.err, "IMAGE_HI write during PROGRAM without PSLVERR");
+  h.check(h.sig_log().size() == taken, "signature taken while PROGRAM runs");
+  const ProgramCheck p = h.wait_program(h.program_bound());
+  h.check(p.predicted.outcome == PgmResult::OK, "model: PROGRAM ok");
+  h.wait_quiet(20'000);
+  h.check(h.sig_log().size() == taken + 1, "signature not taken after PROGRAM");
+  h.check_state("capture after PROGRAM");
+
+  // The late capture goes into the next session and survives a reset
+  h.program();
+  h.wait_quiet(20'000);
+  h.check_state("second PROGRAM");
+  h.reload("load of both sessions");
+}
+
+// =============================================================================
+// Signature held through a reset of the fuse controller and its load
+// =============================================================================
+CM_TEST(capture_through_reset, kShort, 100'000) {
+  const auto recs = random_records(h, 8, true);
+  preload(h, session_of(h.table(), recs), 0);
+  blank_start(h);
+  h.check_state("fused repairs");
+
+  const unsigned m   = unsigned(recs[h.rand(recs.size())].mem);
+  const uint64_t v2  = h.table().canonical(int(m), full_repair(h.rng()));
+  h.pin_low(5);
+  h.cycle(2);
+  h.sig_push(m, SigStatus::REPAIRED, v2);
+  h.rep_pattern(60, 5, 5, 30);
+  h.wait_until([&] { return !h.in_reset(); }, 100);
+  const uint64_t release = h.release_cycle();
+  h.wait_quiet(100'000);
+  h.check(h.sig_log().size() == 1 && h.sig_log()[0].cycle > release, "held signature not taken after the load");
+  const RepTransfer* t = last_sent(h, m, release);
+  h.check(t && t->value == v2, "the new value of memory %u was not sent last", m);
+  h.check_state("held signature after the load");
+
+  // Fused by the next PROGRAM, sent last again after the next load
+  h.program();
+  h.wait_quiet(20'000);
+  h.check_state("program of the held signature");
+  h.reload("load of the new value");
+  const RepTransfer* u = last_sent(h, m, h.release_cycle());
+  h.check(u && u->value == v2, "memory %u not restored to the new value", m);
+}
+
+// =============================================================================
+// Capture meeting a held or stalled transfer of the same memory
+// =============================================================================
+CM_TEST(capture_meets_transfer, kShort, 100'000) {
+  blank_start(h);
+  for (int offset = -2; offset <= 4; ++offset) {
+    for (int mode = 0; mode < 2; ++mode) {
+      const unsigned m = pick_mem(h);
+      const uint64_t v1 = h.table().canonical(int(m), full_repair(h.rng()));
+      const uint64_t v2 = h.table().canonical(int(m), full_repair(h.rng()) ^ 0x5ull);
+      uint64_t t;
+      if (mode == 0) {
+        // Held: the receiver stalls with v1 offered, ready rises at t
+        h.rep_force(0);
+        h.capture(m, SigStatus::REPAIRED, v1);
+        h.wait_until([&] { return h.rep_valid() && h.rep_mem() == m; }, 200);
+        h.cycle(5 + unsigned(h.rand(10)));
+        t = h.now() + 4;
+      } else {
+        // Taken: always ready, v1 goes out as soon as the distributor takes it
+        h.rep_force(1);
+        h.sig_push(m, SigStatus::REPAIRED, v1);
+        t = h.now() + 3;
+      }
+      const uint64_t end = t + 12;
+      while (h.now() < end) {
+        if (mode == 0 && h.now() == t) h.rep_force(1);
+        if (int64_t(h.now()) == int64_t(t) + offset) h.sig_push(m, SigStatus::REPAIRED, v2);
+        h.cycle();
+      }
+      h.rep_pattern(100);
+      h.wait_quiet(20'000);
+      const RepTransfer* last = last_sent(h, m);
+      h.check(last && last->value == v2, "offset %d mode %d: last transfer of memory %u not the new value",
+              offset, mode, m);
+      h.check_state("capture meeting a transfer");
+    }
+  }
+}
+
+CM_TEST(image_write_meets_transfer, kShort, 100'000) {
+  blank_start(h);
+  for (int offset = -4; offset <= 4; ++offset) {
+    const unsigned m = pick_mem(h);
+    const uint64_t v1 = h.table().canonical(int(m), full_repair(h.rng()));
+    const uint64_t v2 = h.table().canonical(int(m), full_repair(h.rng()) ^ 0x9ull);
+    h.rep_force(0);
+    h.capture(m, SigStatus::REPAIRED, v1);
+    h.wait_until([&] { return h.rep_valid() && h.rep_mem() == m; }, 200);
+    h.wr(reg::image_lo(m), uint32_t(v2));
+    h.apb_gap(0, 0);
+    h.cycle(4);
+    const uint64_t t = h.now() + 6;
+    unsigned id = ~0u;
+    while (h.now() < t + 16) {
+      if (h.now() == t) h.rep_force(1);
+      if (int64_t(h.now()) == int64_t(t) + offset) id = h.apb_post_now(true, reg::image_hi(m), uint32_t(v2 >> 32));
+      h.cycle();
+    }
+    if (id != ~0u) {
+      h.apb_wait(id);
+      h.check(!h.apb_result(id).err, "IMAGE_HI write meeting a transfer ended with PSLVERR");
+    }
+    h.apb_gap(0, 2);
+    h.rep_pattern(100);
+    h.wait_quiet(20'000);
+    const RepTransfer* last = last_sent(h, m);
+    h.check(last && last->value == v2, "offset %d: last transfer of memory %u not the written value",
+            offset, m);
+    h.check_state("image write meeting a transfer");
+  }
+}
+
+// Signature and IMAGE_HI write for the same memory around the same cycle
+CM_TEST(capture_meets_image_write, kShort, 100'000) {
+  blank_start(h);
+  for (int offset = -3; offset <= 5; ++offset) {
+    const unsigned m = pick_mem(h);
+    const uint64_t vs = h.table().canonical(int(m), full_repair(h.rng()));
+    const uint64_t vw = h.table().canonical(int(m), full_repair(h.rng()) ^ 0x3ull);
+    h.wr(reg::image_lo(m), uint32_t(vw));
+    h.apb_gap(0, 0);
+    h.cycle(3);
+    // The write's first access cycle is s + 1
+    const uint64_t s = h.now() + 4;
+    unsigned id = ~0u;
+    while (h.now() < s + 14) {
+      if (h.now() == s) id = h.apb_post_now(true, reg::image_hi(m), uint32_t(vw >> 32));
+      if (int64_t(h.now()) == int64_t(s) + 1 + offset) h.sig_push(m, SigStatus::REPAIRED, vs);
+      h.cycle();
+    }
+    h.apb_wait(id);
+    h.apb_gap(0, 2);
+    h.wait_quiet(20'000);
+    const SigTransfer& st = h.sig_log().back();
+    const ApbResult& w    = h.apb_result(id);
+    // The write takes effect at the edge before PREADY; a signature at that
+    // edge or before is captured first
+    const uint64_t want = st.cycle <= w.end_cycle - 1 ? vw : vs;
+    h.check(h.model().entry(int(m)).value == want, "model order differs from the edges");
+    h.check_state("signature meeting an image write");
+  }
+}
+
+// Image window reads racing a capture of the same entry
+CM_TEST(image_read_meets_capture, kShort, 100'000) {
+  blank_start(h);
+  for (int offset = -2; offset <= 6; ++offset) {
+    const unsigned m  = pick_mem(h);
+    const uint64_t v1 = h.table().canonical(int(m), full_repair(h.rng()));
+    const uint64_t v2 = h.table().canonical(int(m), full_repair(h.rng()) ^ 0x6ull);
+    h.capture(m, SigStatus::REPAIRED, v1);
+    h.wait_quiet(20'000);
+    h.apb_gap(0, 0);
+    const uint64_t s = h.now() + 2;
+    unsigned lo = ~0u, hi = ~0u;
+    while (h.now() < s + 20) {
+      if (h.now() == s) {
+        lo = h.apb_post_now(false, reg::image_lo(m));
+        hi = h.apb_post(false, reg::image_hi(m));
+      }
+      if (int64_t(h.now()) == int64_t(s) + offset) h.sig_push(m, SigStatus::REPAIRED, v2);
+      h.cycle();
+    }
+    h.apb_wait(hi);
+    h.apb_gap(0, 2);
+    const uint32_t rlo = h.apb_result(lo).rdata;
+    const uint32_t rhi = h.apb_result(hi).rdata & 0xffffu;
+    h.check(rlo == uint32_t(v1) || rlo == uint32_t(v2), "offset %d: IMAGE_LO 0x%08x is neither value",
+            offset, rlo);
+    h.check(rhi == uint32_t(v1 >> 32) || rhi == uint32_t(v2 >> 32),
+            "offset %d: IMAGE_HI value 0x%04x is neither value", offset, rhi);
+    h.wait_quiet(20'000);
+    h.check_state("image read meeting a capture");
+  }
+}
+
+// =============================================================================
+// Captures in progress when LOAD or PROGRAM is accepted
+// =============================================================================
+CM_TEST(capture_meets_command, kShort, 100'000) {
+  const auto fused = random_records(h, 6, true);
+  preload(h, session_of(h.table(), fused), 0);
+  blank_start(h);
+  for (int cmd = 0; cmd < 2; ++cmd) {
+    for (int before = 0; before <= 3; ++before) {
+      const unsigned m = cmd == 0 ? unsigned(fused[h.rand(fused.size())].mem) : pick_mem(h);
+      const uint64_t v = h.table().canonical(int(m), full_repair(h.rng()));
+      h.apb_gap(0, 0);
+      h.cycle(2);
+      // Command accepted at the edge ending cycle e; signature at e - before
+      const uint64_t e = h.now() + 6;
+      while (h.now() < e + 2) {
+        if (h.now() == e - 1) h.apb_post_now(true, reg::CMD, cmd == 0 ? reg::CMD_LOAD : reg::CMD_PROGRAM);
+        if (h.now() == e - uint64_t(before)) h.sig_push(m, SigStatus::REPAIRED, v);
+        h.cycle();
+      }
+      h.apb_gap(0, 2);
+      h.check(!h.sig_log().empty() && h.sig_log().back().cycle == e - uint64_t(before),
+              "signature not taken in cycle %llu", (unsigned long long)(e - uint64_t(before)));
+      if (cmd == 1) h.wait_program(h.program_bound());
+      h.wait_quiet(200'000);
+      h.check_state(cmd == 0 ? "capture in progress at LOAD" : "capture in progress at PROGRAM");
+      if (cmd == 0)
+        h.check(h.model().discarded(), "model: DISCARDED after a LOAD that met a capture");
+      else
+        h.check(h.model().last_len() > 0 && !(h.model().dirty_mask() & (1u << m)),
+                "model: the capture is part of the session");
+    }
+  }
+  h.reload("load of the sessions");
+}
