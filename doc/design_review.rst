@@ -402,3 +402,111 @@ reference model. The faults found are listed below.
      - Low
      - Reads in flight are asserted against D + 2 of the memory under test.
      - Assertion ``a_inflight_round_trip`` in every top-level test
+
+10 Findings on the repair-fuse controller
+=========================================
+
+The architecture of the repair-fuse controller was reviewed before its
+specification was written, and the findings below were fixed in it. Tests
+without a prefix are top-level tests of the fuse testbench, and tests named
+``sys_*`` are system tests of the MBIST and the fuse controller. Both run in
+``make test``.
+
+.. list-table:: Architecture findings of the fuse controller
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A length bit of session S1 never programs. S1 is voided and the append pointer moves by the intended length, but a load parses the shorter length, lands in S1's blank body, ends the data and never reads S2.
+     - Corrupts a repair
+     - The header is programmed and margin-verified before any record bit, ABORT waits for a verified header, and after a failure the append pointer moves by the length as read back and parsed as the load parses it.
+     - ``program_fail_header_body``, ``program_abort``
+   * - F2
+     - The fuse controller is reset alone while the MBIST offers a new repair. The capture lands in the first cycle after reset, then the load's record pass overwrites it with the fused value and clears dirty.
+     - Corrupts a repair
+     - Capture is refused during the load's read passes, which wait for nothing outside the block.
+     - ``capture_through_reset``, ``capture_refused_load``
+   * - F3
+     - The distributor holds memory 31's fused value while a run repairs 31. The MBIST's fuse port takes the held value back into the collar after the capture.
+     - Corrupts a repair
+     - One pending bit per memory; a capture that changes an entry sets it again also while the older value is held, so the newer value follows.
+     - ``capture_meets_transfer``, ``image_write_meets_transfer``
+   * - F4
+     - A collar reset clears the collar's repair, and a REPAIR that meets a collar or MBIST reset is lost, with nothing to send it again.
+     - Memory runs unrepaired
+     - A distribute request input, kept like DISTRIBUTE, which the chip drives from the release of every collar and MBIST reset.
+     - ``sys_collar_reset_distribute``, ``distribute``
+   * - F5
+     - A stray fuse in the first header of a blank die gives a format error at every load, and a stray fuse inside the next session's range fails every blank check from the same pointer.
+     - Array lost
+     - The marker is all ones, a bad marker ends the data, and PROGRAM writes a void filler header over stray bits before its session.
+     - ``program_stray``, ``load_stray_end``
+
+The specification was then reviewed against the requirements, the
+architecture and the MBIST's interface before the controller was written.
+Its findings are listed below.
+
+.. list-table:: Findings on the fuse specification
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A filler cut by a reset, a supply loss or a dead fuse leaves a header without an all-ones marker, and a stray bit lies further on. The load called that a format error, so PROGRAM was refused at every power-up.
+     - Array lost
+     - A header whose marker is not all ones ends the data whatever follows. Only stray bits can lie beyond it, because the controller never programs past a header that it did not complete.
+     - ``load_stray_end``, ``program_reset``
+   * - G2
+     - A dead fuse in a length bit of the header position. The filler length, formed as the reach ORed with the stray length bits, needed the dead fuse again on every PROGRAM, although a shorter filler existed.
+     - Array lost
+     - The filler length is the smallest value not below the reach that holds every stray length bit.
+     - ``program_stray``
+   * - G3
+     - A dead marker fuse. Every PROGRAM wrote a filler at the same position, failed on the same fuse and reported a failure, never closing the array.
+     - Medium
+     - A second fuse failure in a header at the same position since the last load closes the array.
+     - ``program_fail_header_body``
+   * - G4
+     - A marker fuse needing more pulses than the limit reads 1 at a normal read. The read-back after the failure took the marker as complete and moved the append pointer past a header that a later power-up may read differently.
+     - Corrupts a repair
+     - The header is read back with a margin read after a failure.
+     - ``program_fail_header_body``
+   * - G5
+     - PROGRAM ends OK and clears the dirty bits, and ABORT arrives during the hold. Voiding the session would lose its repairs and report nothing to program.
+     - Corrupts a repair
+     - ABORT acts only at safe points before a body pulse, and has no effect once no further pulse is needed or during failure handling.
+     - ``program_abort``, ``program_abort_meets``
+   * - G6
+     - The fuse controller alone is reset after a run whose repair was captured but not programmed. The load sends the older fused value into the collar.
+     - Memory runs with an old repair
+     - None in the design, which cannot know the newer value. The specification states that the chip resets both blocks together, or runs the MBIST again after a reset of the fuse controller alone.
+     - ``sys_fuse_reset_rerun``
+   * - G7
+     - The MBIST withdraws its signature offer on ABORT and on reset, against an input rule that valid holds until the transfer.
+     - Medium
+     - The interface allows an offer to be withdrawn, and nothing is captured unless valid and ready meet at an edge.
+     - ``sys_run_meets_waiting_distribution``
+   * - G8
+     - A reset or supply loss in a session's body leaves a session that fails its CRC at every later load, so load_ok stays low.
+     - Low
+     - None. The session is skipped by its length and the reason is reported. The specification states it.
+     - ``program_reset``, ``program_supply_loss``
+   * - G9
+     - The load budget holds only when the next word is read while the current one decodes, and the worst layout of the format is 49 sessions of 41 bits.
+     - Medium
+     - The decoder reads ahead, and the specification gives the pass time and the worst layout.
+     - ``gl_load_time``, ``gl_load_time_worst``
+   * - G10
+     - A stray fuse in the length bit of weight 1,024 at a header position makes every filler there at least 1,024 bits long, so a full-chip session no longer fits.
+     - Low
+     - None. It is a limit of the format, stated in the specification.
+     - ``program_stray``

@@ -239,7 +239,11 @@ above the staging register for memory m, as a repaired signature would
 (specification section 4.2). The value bits of an entry that is not valid,
 and every bit of the entries of absent memories, read as zero.
 
-A write to the timing registers takes effect for the next sequence. An
+A write to the timing registers takes effect for the next sequence. A CMD
+write takes effect at the edge that ends its first access cycle: ABORT is
+kept from that edge, and DISTRIBUTE marks the entries pending within 4
+cycles of it, as a rising edge of the synchronized ``dist_req_i`` does.
+Program enable may stay high for its hold after STATUS.SEQ returns to 0. An
 error cause sets its ERROR bit and IRQ_STATUS.ERROR at the same edge, and a
 sequence's end sets its IRQ_STATUS bit at the edge at which STATUS.SEQ
 returns to 0. ``irq_o`` is high while any IRQ_STATUS bit and its enable are
