@@ -49,8 +49,10 @@ elab:
 include dv/dv.mk
 include dv/diag.mk
 include dv/bira/bira.mk
+include dv/fuse/fuse.mk
+include dv/fuse/sys/sys.mk
 
-test: dv-test bira
+test: dv-test bira fuse-test fuse-header-check sys-test
 
 # =============================================================================
 # Coverage, formal proofs and synthesis
