@@ -121,8 +121,6 @@ module cm_fuse_mac
   logic                                 accept;
   logic                                 in_window;
   logic                                 pulse_go;
-  logic                                 pulse_rise;
-  logic                                 pulse_on;
   logic                [    WORD_W-1:0] unset;
   logic                [WORD_BIT_W-1:0] pick_bit;
 
@@ -132,12 +130,6 @@ module cm_fuse_mac
   // Pulse checks
   assign in_window   = ({1'b0, addr_q} >= window_lo_i) && ({1'b0, addr_q} < window_hi_i);
   assign pulse_go    = supply_ok_i && !stop_i && pgm_en_q && in_window;
-
-  // The first pulse cycle is gated by the checks of that same cycle, so the
-  // pulse rises only while the synchronized supply is good. Every later cycle
-  // comes from the pulse flop alone and cannot be cut short.
-  assign pulse_rise  = first_q && pulse_go;
-  assign pulse_on    = pulse_q && (pulse_go || !first_q);
 
   // Mask bits that the margin read found unset
   assign unset       = mask_q & ~fuse_rdata_i;
@@ -254,16 +246,20 @@ module cm_fuse_mac
         end else begin
           addr_d[WORD_BIT_W-1:0] = pick_bit;
           pending_d[pick_bit]    = 1'b0;
-          pulse_d                = 1'b1;
-          first_d                = 1'b1;
           state_d                = ST_START;
         end
       end
 
-      // First pulse cycle; a refused pulse never rises
+      // The pulse is decided here, a cycle ahead of its rise, with the bit
+      // address already on the macro. The pulse then comes from its flop
+      // alone, so that no input can glitch or shorten it.
       ST_START: begin
-        if (!pulse_go) begin
-          pulse_d = 1'b0;
+        if (pulse_go) begin
+          pulse_d = 1'b1;
+          first_d = 1'b1;
+          count_d = pulse_cycles;
+          state_d = ST_PULSE;
+        end else begin
           done_d  = 1'b1;
           state_d = ST_IDLE;
           if (!supply_ok_i) begin
@@ -273,19 +269,11 @@ module cm_fuse_mac
           end else begin
             result_d = MAC_FAIL;
           end
-        end else if (pulse_cycles == T_PGM_W'(1'b1)) begin
-          pulse_d = 1'b0;
-          count_d = timing_i.hold;
-          state_d = ST_PICK;
-        end else begin
-          count_d = pulse_cycles;
-          state_d = ST_PULSE;
         end
       end
 
-      // The counter was loaded one cycle into the pulse, so it ends at 2
       ST_PULSE: begin
-        if (count_q == T_PGM_W'(2'd2)) begin
+        if (count_q == T_PGM_W'(1'b1)) begin
           pulse_d = 1'b0;
           count_d = timing_i.hold;
           state_d = ST_PICK;
@@ -365,14 +353,14 @@ module cm_fuse_mac
   assign rdata_o       = bypass_q ? fuse_rdata_i : rdata_q;
 
   assign pgm_on_o      = pgm_en_q;
-  assign ev_pulse_o    = pulse_rise;
-  assign ev_retry_o    = pulse_rise && (round_q > LIMIT_W'(1'b1));
+  assign ev_pulse_o    = first_q;
+  assign ev_retry_o    = first_q && (round_q > LIMIT_W'(1'b1));
 
   // Strobe, pulse and enable fall with the reset pin
   assign fuse_addr_o   = addr_q;
   assign fuse_margin_o = margin_q;
   assign fuse_read_o   = rst_pin_ni && strobe_q;
-  assign fuse_pulse_o  = rst_pin_ni && pulse_on;
+  assign fuse_pulse_o  = rst_pin_ni && pulse_q;
   assign fuse_pgm_en_o = rst_pin_ni && pgm_en_q;
 
   // ===========================================================================
@@ -386,6 +374,9 @@ module cm_fuse_mac
   logic                strobe_prev_q;
   logic                pulse_prev_q;
   logic                pgm_en_prev_q;
+  logic                supply_prev_q;
+  logic                stop_prev_q;
+  logic                inside_prev_q;
   logic [  BIT_AW-1:0] addr_prev_q;
   logic                margin_prev_q;
   logic [T_READ_W-1:0] strobe_age_q;
@@ -398,12 +389,18 @@ module cm_fuse_mac
   logic [ T_PGM_W-1:0] hold_width_q;
   logic                pulsed_q;
   logic                open_q;
+  logic                pulse_inside;
+
+  assign pulse_inside = {1'b0, fuse_addr_o} >= window_lo_i && {1'b0, fuse_addr_o} < window_hi_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       strobe_prev_q  <= 1'b0;
       pulse_prev_q   <= 1'b0;
       pgm_en_prev_q  <= 1'b0;
+      supply_prev_q  <= 1'b0;
+      stop_prev_q    <= 1'b0;
+      inside_prev_q  <= 1'b0;
       addr_prev_q    <= '0;
       margin_prev_q  <= 1'b0;
       strobe_age_q   <= '0;
@@ -418,26 +415,29 @@ module cm_fuse_mac
       open_q         <= 1'b0;
     end else begin
       strobe_prev_q <= strobe_q;
-      pulse_prev_q  <= pulse_on;
+      pulse_prev_q  <= pulse_q;
       pgm_en_prev_q <= pgm_en_q;
+      supply_prev_q <= supply_ok_i;
+      stop_prev_q   <= stop_i;
+      inside_prev_q <= pulse_inside;
       addr_prev_q   <= fuse_addr_o;
       margin_prev_q <= fuse_margin_o;
       strobe_age_q  <= strobe_q ? strobe_age_q + T_READ_W'(1'b1) : '0;
-      pulse_age_q   <= pulse_on ? pulse_age_q + T_PGM_W'(1'b1) : '0;
+      pulse_age_q   <= pulse_q ? pulse_age_q + T_PGM_W'(1'b1) : '0;
       enable_age_q  <= pgm_en_q ? enable_age_q + T_PGM_W'(enable_age_q != '1) : '0;
-      since_pulse_q <= pulse_on ? SINCE_W'(1'b1) : since_pulse_q + SINCE_W'(since_pulse_q != '1);
-      pulsed_q      <= pgm_en_q && (pulsed_q || pulse_on);
+      since_pulse_q <= pulse_q ? SINCE_W'(1'b1) : since_pulse_q + SINCE_W'(since_pulse_q != '1);
+      pulsed_q      <= pgm_en_q && (pulsed_q || pulse_q);
       open_q        <= accept || (open_q && !done_q);
       if (strobe_d && !strobe_q) begin
         strobe_width_q <= read_cycles;
       end
-      if (pulse_rise) begin
+      if (pulse_d && !pulse_q) begin
         pulse_width_q <= pulse_cycles;
       end
       if (pgm_en_d && !pgm_en_q) begin
         setup_width_q <= setup_cycles;
       end
-      if (pulse_on) begin
+      if (pulse_q) begin
         hold_width_q <= timing_i.hold;
       end
     end
@@ -470,11 +470,9 @@ module cm_fuse_mac
   logic               fall_pulse;
   logic               fall_enable;
   logic               target_held;
-  logic               pulse_inside;
   logic               request_held;
   logic [ T_READ_W:0] strobe_total;
   logic [  T_PGM_W:0] pulse_total;
-  logic [  T_PGM_W:0] pulse_span;
   logic [  T_PGM_W:0] setup_total;
   logic [T_PGM_W+1:0] hold_total;
   logic [T_PGM_W+1:0] hold_span;
@@ -483,16 +481,14 @@ module cm_fuse_mac
 
   assign rise_strobe  = strobe_q && !strobe_prev_q;
   assign fall_strobe  = !strobe_q && strobe_prev_q;
-  assign rise_pulse   = pulse_on && !pulse_prev_q;
-  assign fall_pulse   = !pulse_on && pulse_prev_q;
+  assign rise_pulse   = pulse_q && !pulse_prev_q;
+  assign fall_pulse   = !pulse_q && pulse_prev_q;
   assign fall_enable  = !pgm_en_q && pgm_en_prev_q;
   assign target_held  = fuse_addr_o == addr_prev_q && fuse_margin_o == margin_prev_q;
-  assign pulse_inside = {1'b0, fuse_addr_o} >= window_lo_i && {1'b0, fuse_addr_o} < window_hi_i;
   assign request_held = {req_op_i, req_word_i, req_mask_i} == {req_op_q, req_word_q, req_mask_q};
 
   assign strobe_total = (T_READ_W + 1)'(read_count_q) + (T_READ_W + 1)'(strobe_age_q);
   assign pulse_total  = (T_PGM_W + 1)'(count_q) + (T_PGM_W + 1)'(pulse_age_q);
-  assign pulse_span   = (T_PGM_W + 1)'(pulse_width_q) + (T_PGM_W + 1)'(1'b1);
   assign setup_total  = (T_PGM_W + 1)'(count_q) + (T_PGM_W + 1)'(enable_age_q);
   assign hold_total   = (T_PGM_W + 2)'(count_q) + (T_PGM_W + 2)'(since_pulse_q);
   assign hold_span    = (T_PGM_W + 2)'(hold_width_q) + (T_PGM_W + 2)'(1'b1);
@@ -500,25 +496,28 @@ module cm_fuse_mac
   assign hold_kept    = (count_q == '0) ? hold_over : hold_total == hold_span;
 
   // Macro rules. Each is one expression over registered state and the inputs,
-  // so that the same text serves the formal proofs.
+  // so that the same text serves the formal proofs. The checks of a pulse
+  // look at the cycle before its rise, where the decision is made.
   `CM_ASSERT(a_strobe_width_max, !strobe_q || strobe_age_q < strobe_width_q, clk_i, rst_ni)
   `CM_ASSERT(a_strobe_width_min, !fall_strobe || strobe_age_q == strobe_width_q, clk_i, rst_ni)
-  `CM_ASSERT(a_pulse_width_max, !pulse_on || !pulse_prev_q || pulse_age_q < pulse_width_q, clk_i,
-             rst_ni)
+  `CM_ASSERT(a_pulse_width_max, !pulse_q || pulse_age_q < pulse_width_q, clk_i, rst_ni)
   `CM_ASSERT(a_pulse_width_min, !fall_pulse || pulse_age_q == pulse_width_q, clk_i, rst_ni)
   `CM_ASSERT(a_read_word, !strobe_q || fuse_addr_o[WORD_BIT_W-1:0] == '0, clk_i, rst_ni)
   `CM_ASSERT(a_read_stable, !(strobe_q && strobe_prev_q) || target_held, clk_i, rst_ni)
-  `CM_ASSERT(a_pulse_stable, !(pulse_on && pulse_prev_q) || target_held, clk_i, rst_ni)
-  `CM_ASSERT(a_strobe_pulse_apart, !(strobe_q && pulse_on), clk_i, rst_ni)
+  `CM_ASSERT(a_pulse_stable, !pulse_q || target_held, clk_i, rst_ni)
+  `CM_ASSERT(a_strobe_pulse_apart, !(strobe_q && pulse_q), clk_i, rst_ni)
   `CM_ASSERT(a_strobe_gap, !rise_strobe || !pulse_prev_q, clk_i, rst_ni)
   `CM_ASSERT(a_pulse_gap, !rise_pulse || !strobe_prev_q, clk_i, rst_ni)
-  `CM_ASSERT(a_pulse_enabled, !pulse_on || pgm_en_q, clk_i, rst_ni)
+  `CM_ASSERT(a_pulse_enabled, !pulse_q || pgm_en_q, clk_i, rst_ni)
+  `CM_ASSERT(a_pulse_enabled_before, !rise_pulse || pgm_en_prev_q, clk_i, rst_ni)
   `CM_ASSERT(a_pulse_setup, !rise_pulse || enable_age_q >= setup_width_q, clk_i, rst_ni)
   `CM_ASSERT(a_enable_hold, !(fall_enable && pulsed_q) || hold_over, clk_i, rst_ni)
-  `CM_ASSERT(a_pulse_supply, !rise_pulse || supply_ok_i, clk_i, rst_ni)
-  `CM_ASSERT(a_pulse_window, !rise_pulse || pulse_inside, clk_i, rst_ni)
+  `CM_ASSERT(a_pulse_supply, !rise_pulse || supply_prev_q, clk_i, rst_ni)
+  `CM_ASSERT(a_pulse_stop, !rise_pulse || !stop_prev_q, clk_i, rst_ni)
+  `CM_ASSERT(a_pulse_window, !rise_pulse || inside_prev_q, clk_i, rst_ni)
   `CM_ASSERT(a_pulse_masked, !rise_pulse || (program_q && mask_q[fuse_addr_o[WORD_BIT_W-1:0]]),
              clk_i, rst_ni)
+  `CM_ASSERT(a_pulse_event, ev_pulse_o == rise_pulse, clk_i, rst_ni)
   `CM_ASSERT(a_pin_gate, rst_pin_ni || !(fuse_read_o || fuse_pulse_o || fuse_pgm_en_o), clk_i,
              rst_ni)
   `CM_ASSERT(a_quiet_in_reset, rst_ni || !(fuse_read_o || fuse_pulse_o || fuse_pgm_en_o), clk_i,
@@ -526,23 +525,21 @@ module cm_fuse_mac
 
   // Counters against the observed history, the induction steps of the rules
   `CM_ASSERT(a_strobe_state, strobe_q == (state_q == ST_READ), clk_i, rst_ni)
-  `CM_ASSERT(a_pulse_state, pulse_q == (state_q == ST_START || state_q == ST_PULSE), clk_i, rst_ni)
-  `CM_ASSERT(a_first_state, first_q == (state_q == ST_START), clk_i, rst_ni)
+  `CM_ASSERT(a_pulse_state, pulse_q == (state_q == ST_PULSE), clk_i, rst_ni)
   `CM_ASSERT(a_enable_state, pgm_en_q || !(state_q inside {ST_SETUP, ST_HOLD}), clk_i, rst_ni)
   `CM_ASSERT(a_strobe_count, !strobe_q || strobe_total == (T_READ_W + 1)'(strobe_width_q), clk_i,
              rst_ni)
-  `CM_ASSERT(a_pulse_count, state_q != ST_PULSE || pulse_total == pulse_span, clk_i, rst_ni)
-  `CM_ASSERT(a_pulse_long, state_q != ST_PULSE || pulse_width_q > T_PGM_W'(1'b1), clk_i, rst_ni)
-  `CM_ASSERT(a_pulse_follows, state_q != ST_PULSE || pulse_prev_q, clk_i, rst_ni)
+  `CM_ASSERT(a_pulse_count, !pulse_q || pulse_total == (T_PGM_W + 1)'(pulse_width_q), clk_i, rst_ni)
+  `CM_ASSERT(a_pulse_running, !pulse_q || count_q != '0, clk_i, rst_ni)
   `CM_ASSERT(a_setup_count, state_q != ST_SETUP || setup_total == (T_PGM_W + 1)'(setup_width_q),
              clk_i, rst_ni)
   `CM_ASSERT(a_setup_running, state_q != ST_SETUP || count_q != '0, clk_i, rst_ni)
   `CM_ASSERT(a_setup_done, !pgm_en_q || state_q == ST_SETUP || enable_age_q >= setup_width_q,
              clk_i, rst_ni)
-  `CM_ASSERT(a_hold_count, !(pgm_en_q && pulsed_q && state_q != ST_PULSE) || hold_kept, clk_i,
-             rst_ni)
+  `CM_ASSERT(a_hold_count, !(pgm_en_q && pulsed_q && !pulse_q) || hold_kept, clk_i, rst_ni)
   `CM_ASSERT(a_pending_masked, (pending_q & ~mask_q) == '0, clk_i, rst_ni)
-  `CM_ASSERT(a_start_masked, !first_q || mask_q[fuse_addr_o[WORD_BIT_W-1:0]], clk_i, rst_ni)
+  `CM_ASSERT(a_start_masked, state_q != ST_START || mask_q[fuse_addr_o[WORD_BIT_W-1:0]], clk_i,
+             rst_ni)
   `CM_ASSERT(a_program_state,
              program_q || !(state_q inside {ST_CHECK, ST_PICK, ST_START, ST_PULSE}), clk_i, rst_ni)
   `CM_ASSERT(a_done_once, !done_q || open_q, clk_i, rst_ni)
@@ -556,7 +553,7 @@ module cm_fuse_mac
       !accept || req_op_i inside {MAC_READ, MAC_MARGIN, MAC_ENABLE, MAC_PROGRAM, MAC_DISABLE},
       clk_i, rst_ni)
   `CM_ASSERT(a_program_enabled, !(accept && req_op_i == MAC_PROGRAM) || pgm_en_q, clk_i, rst_ni)
-  `CM_ASSERT(a_mask_in_window, !first_q || in_window, clk_i, rst_ni)
+  `CM_ASSERT(a_mask_in_window, state_q != ST_START || in_window, clk_i, rst_ni)
 
 `ifndef FORMAL
   // Simulation twins and value checks that Yosys does not take
@@ -576,6 +573,7 @@ module cm_fuse_mac
   `CM_COVER(c_fail, done_o && result_o == MAC_FAIL, clk_i, rst_ni)
   `CM_COVER(c_no_supply, done_o && result_o == MAC_NO_SUPPLY, clk_i, rst_ni)
   `CM_COVER(c_stopped, done_o && result_o == MAC_STOPPED, clk_i, rst_ni)
+  `CM_COVER(c_supply_lost_at_rise, rise_pulse && !supply_ok_i, clk_i, rst_ni)
   `CM_COVER(c_hold_wait, state_q == ST_HOLD && count_q > T_PGM_W'(1'b1), clk_i, rst_ni)
   `CM_COVER(c_enable_again, accept && req_op_i == MAC_ENABLE && pgm_en_q, clk_i, rst_ni)
   `CM_COVER(c_read_back_to_back, accept && bypass_q, clk_i, rst_ni)
