@@ -682,6 +682,7 @@ module cm_fuse_ctrl_seq
 `endif
 
   `CM_ASSERT(a_seq_idle, (state_q == ST_IDLE) == (seq_q == SEQ_IDLE), clk_i, rst_ni)
+  `CM_ASSERT(a_dec_done_awaited, dec_done_i |-> state_q == ST_LOAD_DEC, clk_i, rst_ni)
   `CM_ASSERT(a_start_idle,
              cmd_i.load_start || cmd_i.program_start || cmd_i.raw_start |-> state_q == ST_IDLE,
              clk_i, rst_ni)
