@@ -1354,6 +1354,9 @@ ProgramResult FuseModel::program(FuseCells& cells, const ProgramStim& stim) {
       } else {
         closed_ = true;
       }
+    } else if (why == OpEnd::NO_SUPPLY) {
+      // A supply loss is not a failed fuse
+      append_ = s;
     } else if (failed_header_ == s) {
       closed_ = true;
     } else {

@@ -1373,12 +1373,12 @@ void check_program_abort_supply() {
     g.equal(r2.append, 0, "start: append");
     g.equal(r2.errors, kErrNoSupply, "start: errors");
     g.expect(r2.enabled, "start: program enable raised for the header");
-    g.equal(t.model.failed_header(), 0, "start: failed header noted");
-    // A second header failure at the same S before a load closes the array
+    g.equal(t.model.failed_header(), -1, "start: a supply loss is not a failed fuse");
+    // A second supply loss at the same S leaves the array open
     ProgramResult r2b = t.model.program(t.cells, st);
     g.equal(int(r2b.outcome), int(PgmResult::FAILED), "start again: outcome");
-    g.expect(r2b.closed, "start again: closed");
-    g.equal(r2b.errors, kErrNoSupply | kErrClosed, "start again: errors");
+    g.expect(!r2b.closed, "start again: not closed");
+    g.equal(r2b.errors, kErrNoSupply, "start again: errors");
     // In the header's length: stray header, next load ends there
     Setup u = base;
     st.supply_fail_pulse = 1;
