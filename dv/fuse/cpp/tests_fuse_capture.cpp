@@ -397,3 +397,145 @@ CM_TEST(capture_meets_command, kShort, 100'000) {
   }
   h.reload("load of the sessions");
 }
+
+// =============================================================================
+// Offers withdrawn while capture is refused
+// =============================================================================
+namespace {
+
+bool value_sent(Harness& h, unsigned mem, uint64_t value, uint64_t from) {
+  for (const RepTransfer& t : h.rep_log())
+    if (t.mem == mem && t.value == value && t.cycle >= from) return true;
+  return false;
+}
+
+// Valid high for the given cycles, then dropped without a transfer, as the
+// MBIST does on its own abort or reset; returns the cycles valid was high
+unsigned withdrawn_offer(Harness& h, unsigned mem, SigStatus st, uint64_t value, unsigned hold) {
+  h.sig_push(mem, st, value);
+  unsigned high = 0;
+  for (unsigned i = 0; i < hold; ++i) {
+    h.cycle();
+    if (h.sig_valid()) ++high;
+  }
+  h.sig_clear();
+  h.cycle();
+  return high;
+}
+
+unsigned unrepairable_count(Harness& h) {
+  return CM_FUSE_FIELD_GET(h.rd(reg::COUNT), CM_FUSE_COUNT_UNREPAIRABLE);
+}
+
+int absent_mem(const Table& t) {
+  for (int m = 0; m < kNumMems; ++m)
+    if (!t.present(m)) return m;
+  return -1;
+}
+
+// A repaired offer of the given value, an unrepairable one and, on the test
+// table, a repaired one of an absent memory, each withdrawn
+void withdrawn_offers(Harness& h, unsigned mem, uint64_t value, const char* where) {
+  struct Offer {
+    unsigned  mem;
+    SigStatus status;
+    uint64_t  value;
+  };
+  std::vector<Offer> offers = {{mem, SigStatus::REPAIRED, value},
+                               {pick_mem(h), SigStatus::UNREPAIRABLE, full_repair(h.rng())}};
+  const int absent = absent_mem(h.table());
+  if (absent >= 0) offers.push_back({unsigned(absent), SigStatus::REPAIRED, full_repair(h.rng())});
+
+  const size_t taken = h.sig_log().size();
+  for (const Offer& o : offers) {
+    h.cycle(1 + unsigned(h.rand(6)));
+    const unsigned hold = 1 + unsigned(h.rand(12));
+    const unsigned high = withdrawn_offer(h, o.mem, o.status, o.value, hold);
+    h.check(high == hold, "%s: offer of memory %u valid for %u of %u cycles", where, o.mem, high, hold);
+  }
+  h.check(h.sig_log().size() == taken, "%s: %zu withdrawn offers taken", where, h.sig_log().size() - taken);
+}
+
+}  // namespace
+
+CM_TEST(capture_withdrawn, kShort, 200'000) {
+  int at = 0;
+  for (int s = 0; s < 3; ++s) at = preload(h, session_of(h.table(), random_records(h, 8, true)), at);
+
+  // Held through the reset, withdrawn in the read passes of the power-up load
+  const unsigned m1 = pick_mem(h);
+  const uint64_t v1 = h.table().canonical(int(m1), full_repair(h.rng()));
+  h.sig_push(m1, SigStatus::REPAIRED, v1);
+  const uint64_t release = h.power_up();
+  const Entry& e1 = h.model().entry(int(m1));
+  h.check(!(e1.valid && e1.value == v1), "test setup: memory %u already fused with the offered value", m1);
+  const long reads = h.read_rises() + 1 + long(h.rand(8));
+  h.check(h.wait_until([&] { return h.read_rises() >= reads; }, 2'000), "load: no read strobe after the release");
+  h.check(h.sig_valid(), "load: the offer held through the reset was dropped early");
+  h.sig_clear();
+  h.cycle();
+
+  // Raised and withdrawn within the passes, which go on after them
+  withdrawn_offers(h, m1, v1, "load");
+  const long last = h.read_rises();
+  h.check(h.wait_until([&] { return h.read_rises() > last; }, 500),
+          "load: the read passes ended before the last offer was withdrawn");
+  h.wait_quiet(100'000);
+  h.check_state("offers withdrawn during the load");
+  h.check(h.sig_log().empty(), "load: %zu withdrawn offers taken", h.sig_log().size());
+  h.check(!value_sent(h, m1, v1, release), "load: withdrawn value of memory %u sent", m1);
+  h.expect_eq(unrepairable_count(h), h.model().unrepairable(), "UNREPAIRABLE count after the load");
+
+  // A later offer is taken at once and sent
+  uint64_t from = h.now();
+  h.capture(m1, SigStatus::REPAIRED, v1, 6);
+  h.wait_quiet(20'000);
+  h.check_state("offer after the load");
+  const Entry& c1 = h.model().entry(int(m1));
+  h.check(c1.valid && c1.dirty && c1.value == v1, "model: memory %u not captured after the load", m1);
+  const RepTransfer* t1 = last_sent(h, m1, from);
+  h.check(t1 && t1->value == v1, "memory %u not sent its value after the load", m1);
+
+  // Withdrawn while PROGRAM runs, with its session's entries dirty
+  for (const Record& r : random_records(h, 4, true)) h.capture(unsigned(r.mem), SigStatus::REPAIRED, r.value);
+  h.wait_quiet(20'000);
+  const unsigned m2 = pick_mem(h);
+  const uint64_t v2 = h.table().canonical(int(m2), full_repair(h.rng()));
+  const Entry& e2   = h.model().entry(int(m2));
+  h.check(!(e2.valid && e2.value == v2), "test setup: memory %u already holds the offered value", m2);
+  const size_t taken = h.sig_log().size();
+  from = h.now();
+  h.wr(reg::CMD, reg::CMD_PROGRAM);
+  h.check(h.wait_until([&] { return h.pulses_since_program() >= 2; }, 100'000), "program: no pulse");
+  withdrawn_offers(h, m2, v2, "program");
+
+  // Entries, their dirty and pending bits read back before the sequence ends
+  for (unsigned m : {m1, m2}) {
+    h.expect_eq(h.rd(reg::image_lo(m)), h.model().image_lo(int(m)), "IMAGE_LO during PROGRAM");
+    h.expect_eq(h.rd(reg::image_hi(m)), h.model().image_hi(int(m)), "IMAGE_HI during PROGRAM");
+  }
+  h.expect_eq(reg::st_seq(h.rd(reg::STATUS)), unsigned(Seq::PROGRAM), "STATUS.SEQ after the withdrawn offers");
+  const ProgramCheck p = h.wait_program(h.program_bound());
+  h.check(p.predicted.outcome == PgmResult::OK, "model: PROGRAM ok");
+  h.wait_quiet(20'000);
+  h.check_state("offers withdrawn during PROGRAM");
+  h.check(h.sig_log().size() == taken, "program: %zu withdrawn offers taken", h.sig_log().size() - taken);
+  h.check(!value_sent(h, m2, v2, from), "program: withdrawn value of memory %u sent", m2);
+  h.expect_eq(unrepairable_count(h), h.model().unrepairable(), "UNREPAIRABLE count after PROGRAM");
+
+  // Later offers are taken, counted and programmed
+  from = h.now();
+  h.capture(m2, SigStatus::REPAIRED, v2, 6);
+  h.capture(pick_mem(h), SigStatus::UNREPAIRABLE, full_repair(h.rng()), 6);
+  h.wait_quiet(20'000);
+  h.check_state("offers after PROGRAM");
+  const Entry& c2 = h.model().entry(int(m2));
+  h.check(c2.valid && c2.dirty && c2.value == v2, "model: memory %u not captured after PROGRAM", m2);
+  h.check(h.model().unrepairable() == 1, "model: one unrepairable signature counted");
+  const RepTransfer* t2 = last_sent(h, m2, from);
+  h.check(t2 && t2->value == v2, "memory %u not sent its value after PROGRAM", m2);
+  h.program();
+  h.wait_quiet(20'000);
+  h.check_state("PROGRAM of the later offer");
+  h.reload("load after the withdrawn offers");
+}

@@ -386,6 +386,20 @@ CM_TEST(apb_through_reset, kShort, 100'000) {
     // The next reset clears IRQ_ENABLE again, so the write is read back here
     if (i == 0) h.expect_eq(h.rd(reg::IRQ_ENABLE), 5, "IRQ_ENABLE written through the reset");
   }
+
+  // A command held through the reset meets the power-up load, which runs from
+  // the first cycle after the release, so it is refused with BUSY
+  id = h.apb_post_now(true, reg::CMD, reg::CMD_RAW_READ);
+  h.cycle(2);
+  h.pin_low(2 + unsigned(h.rand(3)));
+  h.apb_wait(id);
+  const ApbResult cmd = h.apb_result(id);
+  h.check(cmd.reset_seen && cmd.err, "RAW_READ held through the reset was not refused by the power-up load");
+  h.check(cmd.end_cycle == h.release_cycle() + 1, "RAW_READ held through the reset ended in cycle %llu, "
+          "release in %llu", (unsigned long long)cmd.end_cycle, (unsigned long long)h.release_cycle());
+  h.wait_quiet(20'000);
+  h.check(h.expected_error() & kErrBusy, "BUSY expected after the refused RAW_READ");
+  h.check_state("after a command held through the reset");
   h.apb_hold_through_reset(false);
   h.check_state("after the transfers held through resets");
 }
