@@ -474,7 +474,7 @@ Its findings are listed below.
      - A dead marker fuse. Every PROGRAM wrote a filler at the same position, failed on the same fuse and reported a failure, never closing the array.
      - Medium
      - A second fuse failure in a header at the same position since the last load closes the array.
-     - ``program_fail_header_body``
+     - ``program_refused``
    * - G4
      - A marker fuse needing more pulses than the limit reads 1 at a normal read. The read-back after the failure took the marker as complete and moved the append pointer past a header that a later power-up may read differently.
      - Corrupts a repair
@@ -494,7 +494,7 @@ Its findings are listed below.
      - The MBIST withdraws its signature offer on ABORT and on reset, against an input rule that valid holds until the transfer.
      - Medium
      - The interface allows an offer to be withdrawn, and nothing is captured unless valid and ready meet at an edge.
-     - ``sys_run_meets_waiting_distribution``
+     - ``capture_withdrawn``
    * - G8
      - A reset or supply loss in a session's body leaves a session that fails its CRC at every later load, so load_ok stays low.
      - Low

@@ -418,3 +418,480 @@ The features and rules below have no test, or are checked only in part.
 * The stress tests do not hold repaired memories to the cycle bound of a
   memory with repair, which the repair tests check.
 
+6 Repair-fuse controller
+========================
+
+The repair-fuse controller is checked against the Cornelian repair-fuse
+specification (FS) and the Cornelian repair-fuse interface (FI) by the
+benches of this section. Each row below names the section that states the
+rule and the tests that check it.
+
+6.1 Testbench
+-------------
+
+The fuse testbench places ``cm_fuse_top`` under a C++ harness built with
+Verilator. The harness drives the reset pin, an APB master with random gaps
+and PPROT, a signature source that can hold, delay or withdraw its offer, a
+repair receiver at set ready rates and stalls, the distribute request and
+the supply-good input. In each cycle it checks the outputs in reset, the APB
+wait states and refusals, the hold rule and canonical form of the repair
+output, and that nothing is captured while capture is refused, and any
+assertion fails the test. The behavioural macro model checks the macro rules
+in every cycle (the macro check). Its fuses can be weak (they read 1 after
+their first pulse and 0 at a margin read until their last), dead or stray,
+and a pulse cut by a reset leaves its fuse blank, programmed or weak. The
+reference model, written from the specification, predicts each load, each
+PROGRAM bit for bit with its pulse order, and every repair transfer through
+a set of the distributor's possible states (the predictor). At each quiet
+point a test compares the registers, the image window and the receiver's
+last values with the model (the quiet-point check). Three builds run the
+tests. The chip build has the chip table and timing, the fast build the chip
+table with a pulse of 8 cycles and a setup and hold of 4, and the table build
+a test table with five absent memories, row widths from 1 to 14 bits and
+every IO width from 1 to 8, with the short timing. Runs start from random
+initial state (``+verilator+rand+reset+2``) on fixed seeds (Verilator 7,
+harness 1, system bench 7), and each test fails at its own cycle limit. The
+system bench joins the controller to the MBIST controller, its collars and
+macros, and holds the collars' repairs and functional accesses through the
+spares to both reference models.
+
+6.2 Benches and targets
+-----------------------
+
+Test names carry the prefix of their bench, as listed below. Tests without
+a prefix run on the fast and table builds, except that load_empty,
+load_sessions, load_reset_during and regs_access also run on the chip build,
+capture_rate runs on the chip and fast builds, and gl_load_time,
+gl_load_time_worst and gl_program_reload run on the chip build alone.
+Self-check items are named after their check functions
+(``check_filler_rule`` is fmodel:filler_rule). ``make test`` runs all
+benches but synthesis.
+
+======== ========================================================== =========================
+Prefix   Bench                                                      Target
+======== ========================================================== =========================
+(none)   Fuse testbench, builds chip, fast and table                make fuse-test
+fmodel:  Self-check of the fuse reference model and macro model     make fuse-model-check
+fheader: Fuse register header built as C and C++, against the map   make fuse-header-check
+``sys_`` System bench of the MBIST and the fuse controller          make sys-test
+synth:   Synthesis of cm_fuse_top against its budgets               make synth-fuse
+======== ========================================================== =========================
+
+6.3 Session format
+------------------
+
+The session format and the fuse table are checked by the tests below.
+
+===== ======================================== ==============================================================================
+Spec. Rule or feature                          Tests
+===== ======================================== ==============================================================================
+FS1   Chip table follows the MBIST's table     table check at the start of each system test
+FS3.1 Header fields, fields stored LSB first   load_sessions (sessions of the model's encoder), program_reload and every
+                                               PROGRAM (fuses against the model bit for bit), fmodel:encoding
+FS3.1 Next session at P + L                    load_sessions, load_void_session, program_reload, sys_second_insertion
+FS3.1 Void session skipped, its body ignored   load_void_session (void bodies of random bits with a wrong CRC),
+                                               fmodel:load_cases
+FS3.1 A filler is a void session               program_stray, load_stray_end (loads after the filler)
+FS3.2 Records in ascending memory ID           every PROGRAM against the model, program_reload, fmodel:encoding
+FS3.2 One record per changed memory            sys_second_insertion, capture_kinds (an unchanged value is not dirty)
+FS3.2 Field widths from the table              load_sessions, program_reload and random_traffic on the table build,
+                                               fmodel:encoding
+FS3.2 Empty mask gives a valid zero entry      program_reload (a later session clears a repair), gl_load_time_worst,
+                                               fmodel:load_cases
+FS3.2 Record and session lengths of the chip   gl_load_time (32 repairs in 1,266 bits), fmodel:lengths
+FS3.3 CRC polynomial, bit order, void skipped  every load of the model's sessions and every PROGRAM, program_abort (voided
+                                               sessions skipped by the next load), fmodel:crc
+FS3.3 Blank records and CRC never pass         fmodel:crc (every length from 16 to 2,047), program_reset (session cut in its
+                                               body)
+===== ======================================== ==============================================================================
+
+6.4 Load
+--------
+
+The power-up load and LOAD are checked by the tests below.
+
+===== ======================================== ==============================================================================
+Spec. Rule or feature                          Tests
+===== ======================================== ==============================================================================
+FS5.1 Load at the release of the reset         load_empty, load_sessions, load_reset_during, harness check in each test
+FS5.1 Load on LOAD                             regs_irq, regs_timing, distribute, load_format_error
+FS5.1 LOAD clears the image, DISCARDED         capture_meets_command, regs_access
+FS5.1 Data ends where no header fits           load_stray_end (data up to bit 2,040), load_exact_fit (array full)
+FS5.1 Data ends at a blank header              load_empty, load_sessions
+FS5.1 Length below 16 or past the array        load_format_error, load_exact_fit (last session one bit too long)
+FS5.1 Data session under 32 bits fails CRC     load_crc_error
+FS5.1 CRC error skipped, later sessions read   load_crc_error (early session, damaged CRC field), fmodel:load_cases
+FS5.1 Marker not all ones ends the data        load_stray_end (also with programmed bits beyond), program_reset
+FS5.1 Record errors, earlier sessions kept     load_format_error (record of an absent memory on the table build, record
+                                               running into the CRC field, 1 to 8 bits before it)
+FS5.1 FORMAT refuses PROGRAM until a load      load_format_error, program_refused
+FS5.1 A later record replaces an earlier one   program_reload, load_sessions, sys_second_insertion, fmodel:load_cases
+FS5.1 Valid entries pending, append pointer    load_sessions (each valid entry sent once in ID order), gl_load_time,
+                                               quiet-point check
+FS5.1 Capture refused during the read passes   capture_refused_load, capture_through_reset, capture_withdrawn, harness check
+                                               in each test
+FS5.1 Passes wait for nothing outside          sys_run_meets_waiting_distribution (signatures taken while a fused value waits
+                                               for the MBIST)
+FS5.2 load_done_o rises once, kept to the next harness check in each test, capture_kinds, distribute
+FS5.2 load_ok_o after CRC or format errors     load_crc_error, load_format_error, program_reset, harness check in each test
+FS5.2 Both low in reset and as a load starts   harness check in each test, regs_irq, load_reset_during
+FS5.2 SESSIONS and RECORDS, cleared by a load  load_sessions, load_void_session, regs_irq, fmodel:counters
+FS5.3 Load time                                gl_load_time, gl_load_time_worst (section 6.13)
+===== ======================================== ==============================================================================
+
+6.5 Capture
+-----------
+
+The image and the capture of signatures and image writes are checked by the
+tests below.
+
+===== ======================================== ==============================================================================
+Spec. Rule or feature                          Tests
+===== ======================================== ==============================================================================
+FS4.1 Image clear after reset                  load_empty, outputs_known
+FS1   Canonical values only                    capture_kinds (noise in every bit that is cleared), harness check of each
+                                               transfer, fmodel:canonical
+FS4.2 New value sets valid, dirty, pending     capture_kinds, capture_meets_transfer, capture_withdrawn
+FS4.2 Same canonical value changes nothing     capture_kinds
+FS4.2 Unrepairable counted, UNREPAIRABLE       capture_kinds, regs_irq, regs_timing, capture_withdrawn
+FS4.2 Untested and pass have no effect         capture_kinds, capture_rate
+FS4.2 Absent memory sets ABSENT only           capture_kinds (table build)
+FS4.2 An IMAGE_HI write is a capture           capture_kinds, regs_access, image_write_meets_transfer
+FS4.2 At most 4 cycles per signature           capture_rate
+FS4.2 Refused in read passes and PROGRAM only  capture_refused_load, capture_refused_program, capture_withdrawn, regs_access,
+                                               harness check of IMAGE_HI errors
+FS4.2 Not held up by a waiting distribution    capture_rate (receiver held low), sys_run_meets_waiting_distribution
+FI3   Ready high while capture is allowed      capture_meets_command (signature taken in its first valid cycle),
+                                               capture_withdrawn (later offers)
+FI3   Ready again within 3 cycles              capture_rate
+FI3   A withdrawn offer captures nothing       capture_withdrawn (during PROGRAM and the power-up load's read passes)
+FI3   Pending within 4 cycles of a transfer    predictor in each test
+===== ======================================== ==============================================================================
+
+6.6 Distribution
+----------------
+
+The repair output and the distribute requests are checked by the tests below.
+
+===== ======================================== ==============================================================================
+Spec. Rule or feature                          Tests
+===== ======================================== ==============================================================================
+FS6   Lowest pending ID first, one transfer    load_sessions, gl_load_time, gl_load_time_worst, predictor in each test
+FI4   Valid, ID and value held to the transfer harness check in each test, load_reset_during, capture_meets_transfer
+FS6   Newer value follows a held older one     capture_meets_transfer, image_write_meets_transfer
+FS6   Receiver ends at the image's value       quiet-point check, capture_through_reset, load_reset_during
+FS6   DISTRIBUTE and a request edge            distribute
+FS6   Request during the read passes kept      distribute
+FS6   Requests leave image and fuses alone     distribute
+FS6   Request from collar and MBIST resets     sys_collar_reset_distribute
+===== ======================================== ==============================================================================
+
+6.7 Program
+-----------
+
+The program sequence, its word operations and the macro port are checked by
+the tests below. Every PROGRAM holds the fuses and the pulse order to the
+model.
+
+===== ======================================== ==============================================================================
+Spec. Rule or feature                          Tests
+===== ======================================== ==============================================================================
+FS7.1 Refused on supply, FORMAT or CLOSED      program_refused, load_format_error
+FS7.1 Every cause that applies is set          program_refused (FORMAT with NO_SUPPLY)
+FS7.1 A refusal blows nothing                  program_refused, harness check of each PROGRAM
+FS7.1 Nothing dirty ends with NOTHING          program_nothing, program_abort_meets, regs_irq
+FS7.1 Session past the array gives NO_FIT      program_no_fit (exact fit, then one bit over), load_stray_end
+FS7.1 Blank check of the session's range       program_stray, program_no_fit, program_abort, random_traffic
+FS7.1 Header length first, marker last         every PROGRAM, program_fail_header_body
+FS7.1 Body word by word in ascending order     every PROGRAM
+FS7.1 OK clears dirty, sets APPEND, LAST_LEN   program_reload, capture_refused_program, gl_program_reload
+FS7.1 Program enable setup and hold            macro check in every PROGRAM, regs_timing (setup and hold from 0 to 30)
+FS7.1 Enable after a setup with no pulse       fmodel:macro
+FS7.1 Enable low without a header              program_nothing, program_refused, harness check of each PROGRAM
+FS7.1 PROGRAM_END whatever the outcome         program_nothing, program_refused, regs_irq, quiet-point check
+FS7.1 SEQ reads 2 while the sequence runs      capture_withdrawn, PROGRAM of sys_insertion_restore and sys_second_insertion
+FS7.1 Captures refused, one in progress kept   capture_refused_program, capture_meets_command, capture_withdrawn
+FS7.1 SESSIONS and RECORDS add to the load's   program_reload, program_stray, fmodel:counters
+FS7.2 Margin read, pulses, read again          program_weak_fuses, every PROGRAM
+FS7.2 Pulse limit, a limit of 0 acts as 1      program_weak_fuses
+FS7.2 Supply-good checked before each pulse    program_supply_loss, program_supply_edge, fmodel:macro_supply
+FS7.2 Only the session's ones are pulsed       every PROGRAM, program_stray
+FS7.2 PULSES and RETRIES                       program_weak_fuses, quiet-point check
+FS7.2 Cut pulse leaves blank or programmed     program_reset
+FS7.2 Void-bit failure ignored                 fmodel:failure_rules
+FS2   Strobe width, address and margin held    macro check in each test, regs_timing (T_READ of 0, 1 and 9), raw_read
+FS2   Margin read sees a weak fuse as 0        raw_read, program_weak_fuses, program_fail_header_body
+FS2   Pulse width, address, enable, spacing    macro check in each test, regs_timing (T_PULSE of 0, 3, 5 and 12)
+FS2   Supply-good high before a pulse rises    program_supply_edge, fmodel:macro_supply
+===== ======================================== ==============================================================================
+
+6.8 Filler and failure
+----------------------
+
+Fillers and the handling of a failed fuse are checked by the tests below.
+
+===== ======================================== ==============================================================================
+Spec. Rule or feature                          Tests
+===== ======================================== ==============================================================================
+FS7.3 Filler over stray bits, P past it        program_stray (bit 0, inside the range), load_stray_end, program_reset
+FS7.3 Smallest length with the stray bits      program_stray (bit 15 of a header), program_fail_header_body (dead length
+                                               fuse), fmodel:filler_rule
+FS7.3 Filler that does not fit gives NO_FIT    program_no_fit, program_abort (fillers without room)
+FS7.3 Fillers already programmed stay          program_no_fit (second filler without room)
+FS7.3 No body bit of a filler programmed       program_stray
+FS7.4 Body failure voids, P moves by L         program_fail_header_body (dead body fuse), program_weak_fuses (body fuse past
+                                               the limit)
+FS7.4 No void bit after a supply loss          program_supply_loss, program_supply_edge
+FS7.4 Header read back by a margin read        program_fail_header_body (length and marker fuses past the limit)
+FS7.4 Incomplete marker leaves P at S          program_fail_header_body, program_refused, program_supply_loss
+FS7.4 Second header failure at S closes        program_refused
+FS7.4 All-ones marker, bad length closes       fmodel:failure_rules
+FS7.4 FAILED with its cause, dirty kept        program_fail_header_body, program_weak_fuses, program_supply_loss
+FS7.4 A closed array refuses PROGRAM           program_refused
+===== ======================================== ==============================================================================
+
+6.9 Abort
+---------
+
+ABORT is checked by the tests below.
+
+===== ======================================== ==============================================================================
+Spec. Rule or feature                          Tests
+===== ======================================== ==============================================================================
+FS8.1 No effect outside a program sequence     program_abort_meets, regs_access (ABORT during a load)
+FS8.1 Ends at the start of a header            program_abort (blank check before the first header and after a filler)
+FS8.1 In the body the session is voided        program_abort (body word before its first pulse, body pulse)
+FS8.1 A header that has begun is finished      program_abort (session header margin read and pulse, filler header)
+FS8.1 Kept from the edge of its write          program_abort (action before which it took hold, against the model)
+FS8.1 NOTHING or REFUSED before it stands      program_abort_meets, program_abort (fillers without room)
+FS8.1 No further pulse needed ends OK          program_abort (last pulse, after the last word is verified)
+FS8.1 Fuse failing before the safe point       program_abort (marker fuse and body fuse that then fail)
+FS8.1 PROGRAM and ABORT in one write           program_abort_meets
+FS8.1 Program enable held as in section 7.1    macro check in program_abort
+FS8.1 ABORT in random pulses                   random_traffic
+FS8.1 Safe points of every action              fmodel:abort_rules
+===== ======================================== ==============================================================================
+
+6.10 Reset
+----------
+
+Resets of the controller are checked by the tests below.
+
+===== ======================================== ==============================================================================
+Spec. Rule or feature                          Tests
+===== ======================================== ==============================================================================
+FI2.1 Outputs low from rst_ni low to release   harness check in each test, program_reset
+FS2   Strobe, pulse, enable fall with rst_ni   program_reset (the cycle in which rst_ni falls), macro check
+FS8.2 Reset before the marker, STRAY_END       program_reset (header pulse, header margin read, header pulse that programs)
+FS8.2 Reset after the header, session skipped  program_reset (body pulse, body pulse that programs)
+FS8.2 Reset in a blank check or the hold       program_reset
+FS8.2 State back to reset values, load again   program_reset, load_reset_during, apb_through_reset, random_traffic
+FS8.2 Fuse reset alone sends the fused value   sys_fuse_reset_rerun
+FI2.1 Reset of a single cycle                  load_reset_during
+FI2.1 APB transfer cut or held through reset   apb_through_reset
+FI2.1 Signature held through the reset         capture_through_reset, capture_refused_load
+FI2.1 Request held through reset seen once     distribute
+FI2.1 Outputs known from any initial state     outputs_known
+===== ======================================== ==============================================================================
+
+6.11 Registers and interrupt
+----------------------------
+
+The register port, the interrupt and the error causes are checked by the tests
+below.
+
+===== ======================================== ==============================================================================
+Spec. Rule or feature                          Tests
+===== ======================================== ==============================================================================
+FI5.1 One wait state, image window 1 to 6      harness check of each transfer
+FI5.1 Effect at the edge ending the access     regs_w1c_same_cycle, capture_meets_image_write, capture_meets_command
+FI5.1 Byte strobes, IMAGE_HI strobes ignored   regs_access
+FI5.1 Address bits 1:0 and PPROT ignored       regs_access, harness (random PPROT in each transfer)
+FI5.1 Unmapped, read-only, two sequence bits   regs_access, harness check of each transfer
+FI5.1 BUSY and PSLVERR in a sequence           regs_access (during a load), harness check of each transfer
+FI5.1 Timing write refused in a sequence       regs_access (during a load)
+FI5.1 IMAGE_HI refused, ABSENT not set         capture_refused_load, capture_refused_program, capture_kinds, random_traffic
+FI5.1 A read with PSLVERR returns zero         regs_access, harness check of each transfer
+FI5.2 ID, reset values, writable bits          regs_access, fheader:cm_fuse_regs_header_check
+FI5.2 STATUS fields                            quiet-point check, raw_read (SEQ 3), capture_withdrawn (SEQ 2)
+FI5.2 APPEND, LAST_LEN, COUNT, PULSES          quiet-point check
+FI5.2 Image window, zero if invalid or absent  quiet-point check, capture_kinds
+FI5.2 IMAGE_LO staging, never PSLVERR          regs_access, capture_refused_load, capture_refused_program
+FI5.2 Timing writes act on the next sequence   regs_timing
+FI5.2 DISTRIBUTE acts within 4 cycles          distribute (predictor window)
+FI5.2 irq_o from IRQ_STATUS and IRQ_ENABLE     regs_irq, quiet-point check
+FI5.2 W1C meeting a set in one cycle           regs_w1c_same_cycle
+FI5.2 UNREPAIRABLE count saturates             regs_timing
+FI5.2 RAW_READ, normal and margin              raw_read
+FS8.3 NO_SUPPLY                                program_refused, program_supply_loss, program_supply_edge
+FS8.3 FORMAT                                   load_format_error, load_exact_fit, program_refused
+FS8.3 NO_FIT                                   program_no_fit, load_stray_end, program_abort
+FS8.3 CRC                                      load_crc_error, program_reset
+FS8.3 PROGRAM                                  program_weak_fuses, program_fail_header_body
+FS8.3 CLOSED                                   program_refused
+FS8.3 UNREPAIRABLE and ABSENT                  capture_kinds, regs_irq
+FS8.3 BUSY                                     regs_access
+FS8.3 Causes cleared by writing ones           regs_irq, regs_w1c_same_cycle
+===== ======================================== ==============================================================================
+
+6.12 Requests that meet
+-----------------------
+
+Each meeting of interface section 6, and two more, are checked by the tests below.
+
+==================================================== ========================================================================
+Requests                                             Tests
+==================================================== ========================================================================
+Signature and IMAGE_HI write in one cycle            capture_meets_image_write
+Capture of M while the distributor holds M           capture_meets_transfer, image_write_meets_transfer
+Capture of M in the cycle the distributor takes M    capture_meets_transfer
+Capture in progress when LOAD is accepted            capture_meets_command
+Capture in progress when PROGRAM is accepted         capture_meets_command
+DISTRIBUTE or dist_req_i during a load               distribute
+DISTRIBUTE or dist_req_i during a distribution       distribute
+PROGRAM and ABORT in one CMD write                   program_abort_meets
+ABORT while no program sequence runs                 program_abort_meets, regs_access
+LOAD, PROGRAM or RAW_READ while a sequence runs      regs_access (during a load)
+Reset during a pulse                                 program_reset
+Reset during a load or a distribution                load_reset_during
+Signature held valid through a reset                 capture_through_reset, capture_refused_load
+Image window read and a capture of the same entry    image_read_meets_capture
+ABORT after the last word is verified                program_abort
+Offer withdrawn while capture is refused             capture_withdrawn
+Write one to clear and a new cause in one cycle      regs_w1c_same_cycle
+==================================================== ========================================================================
+
+6.13 Budgets
+------------
+
+The budgets of specification section 9 are checked by the runs below.
+
+======================================== ====================== ============================================================
+Item                                     Budget                 Checked by
+======================================== ====================== ============================================================
+Fuse controller, synthesized             under 6,000 cells      synth:fuse
+Power-up load, full array, 32 repairs    at most 6,400 cycles   gl_load_time, gl_load_time_worst, the power-up of each
+                                                                system test
+Capture                                  at most 4 cycles       capture_rate
+Clock                                    15.6 ns                synth:fuse (worst setup slack)
+======================================== ====================== ============================================================
+
+6.14 System tests
+-----------------
+
+The system tests are listed below. Each power-up in them also holds the
+load time to its budget, and the fuse registers and image to the fuse model.
+
+================================== ========================================================================================
+Test                               Checks
+================================== ========================================================================================
+sys_insertion_restore              A blank power-up, a production run that repairs three memories, their capture, a PROGRAM
+                                   at bit 0, and a power-up that restores each repair into its collar, with functional
+                                   access through the spares (FS1, FS4.2, FS5.1, FS7.1)
+sys_second_insertion               A second run appends a session of the changed memories only, and the power-up restores
+                                   both sessions, the later record replacing the earlier one (FS3.2, FS5.1)
+sys_run_meets_waiting_distribution An MBIST run started during the load. The fused values wait for the MBIST's fuse port,
+                                   signatures are taken meanwhile, and each collar ends at the newest repair (FS4.2, FS5.1,
+                                   FS6)
+sys_collar_reset_distribute        A collar reset clears its repair, nothing is sent before the distribute request, and the
+                                   request sends every valid entry and repairs the row again (FS6)
+sys_fuse_reset_rerun               A reset of the fuse controller alone after an unprogrammed capture sends the older fused
+                                   value, and the next MBIST run brings the newer one back (FS8.2)
+================================== ========================================================================================
+
+6.15 Corner cases
+-----------------
+
+The corner cases of the load, the program sequence and the meetings are
+checked by the tests below.
+
+==================================================== ========================================================================
+Case                                                 Tests
+==================================================== ========================================================================
+Empty array                                          load_empty (all builds), program_nothing, sys_insertion_restore
+Session that exactly fits, and one a bit too long    load_exact_fit (last session ends at the last fuse, then claims one bit
+                                                     more), program_no_fit (room for the session exactly, then one bit less)
+CRC error in an early session                        load_crc_error
+Void session                                         load_void_session
+Fuse that fails in the header                        program_fail_header_body (dead length fuse, length and marker fuses past
+                                                     the limit), program_refused (dead marker fuse)
+Fuse that fails in the body                          program_fail_header_body (dead body fuse), program_weak_fuses (body fuse
+                                                     past the limit)
+Stray fuse at bit 0 of a blank array                 program_stray
+Stray fuse inside the next session's range           program_stray
+Reset during a pulse                                 program_reset (header and body pulses, pulses that program)
+Reset during the header                              program_reset (header pulse and margin read)
+Reset during the load and the distribution           load_reset_during
+ABORT during the header                              program_abort (session header margin read and pulse, filler header)
+ABORT during the body                                program_abort (body word, body pulse, last pulse)
+Signature waiting through a fuse reset and its load  capture_through_reset, capture_refused_load
+Capture meeting a held or stalled transfer of M      capture_meets_transfer, image_write_meets_transfer
+Collar reset, then the distribute request            sys_collar_reset_distribute
+PROGRAM with nothing dirty                           program_nothing, program_abort_meets, regs_irq
+Later session replacing or clearing a repair         program_reload, sys_second_insertion
+==================================================== ========================================================================
+
+6.16 Review findings
+--------------------
+
+The findings of section 10 of the Cornelian-MBIST 1.0 design review are
+covered by the tests below.
+
+====== ====================================================================================================
+No.    Tests
+====== ====================================================================================================
+F1     program_fail_header_body (dead and weak length fuses, P from the length read back), program_abort
+       (ABORT kept until the header is verified)
+F2     capture_through_reset, capture_refused_load, capture_withdrawn
+F3     capture_meets_transfer, image_write_meets_transfer
+F4     sys_collar_reset_distribute, distribute
+F5     program_stray (bit 0, inside the next session's range), load_stray_end
+G1     load_stray_end (programmed bits beyond a bad marker), program_reset (headers cut by a reset)
+G2     program_fail_header_body (dead length fuse, then the filler over it), program_stray (bit 15),
+       fmodel:filler_rule
+G3     program_refused (dead marker fuse, the filler at the same place closes the array)
+G4     program_fail_header_body (length and marker fuses past the pulse limit)
+G5     program_abort (last pulse, after the last word is verified during the hold), program_abort_meets
+G6     sys_fuse_reset_rerun
+G7     capture_withdrawn
+G8     program_reset (body pulse), program_supply_loss (supply lost in the body)
+G9     gl_load_time, gl_load_time_worst
+G10    program_stray (stray fuse in bit 15 of a header position)
+====== ====================================================================================================
+
+6.17 Gaps
+---------
+
+The rules below have no test of the design yet, or are checked only in part.
+
+* Only ARRAY_BITS of 2,048, T_READ_RESET of 4 and PULSE_LIMIT_RESET of 3
+  are built, because every build takes the array size from ``cm_fuse_pkg``
+  and varies only the pulse, setup and hold.
+* ``test_en_i`` is held low in every run, so the register file's scan
+  behaviour is untested.
+* No table gives a session longer than 2,047 bits (the longest is 1,728), so
+  that cause of NO_FIT cannot be reached.
+* A failed void bit, a read-back that finds an all-ones marker with an
+  invalid length, a cut pulse that leaves a weak fuse, and program enable
+  held after a setup with no pulse are checked on the models only
+  (fmodel:failure_rules, fmodel:macro).
+* No test of the design follows a supply loss in a header with a second
+  failure at the same position, so the rule that a supply loss is not a
+  failed fuse is untested.
+* A load that lifts FORMAT_LOCK or CLOSED, and the load of a closed array's
+  sessions, are untested, because each test that locks or closes the array
+  then replaces it.
+* The offer of the next pending entry within 3 cycles of a transfer is not
+  checked. The predictor allows any delay, and only the load time is
+  bounded.
+* SESSIONS, RECORDS, PULSES and RETRIES are never driven to saturation, and
+  no test reads T_PGM back after a reset that met a written value (the macro
+  check bounds the hold from below only).
+* STATUS.SEQ is never read as 1 during a load, or as 2 in a PROGRAM that
+  ends with NOTHING or REFUSED, and the edge at which a sequence's
+  IRQ_STATUS bit is set is not held to the fall of SEQ.
+* BUSY and the refusal of timing writes are tested while a load runs only.
+  Every test writes IMAGE_LO and IMAGE_HI of the same memory, so the
+  staging register shared by all memories is untested, and ABSENT staying
+  clear after a refused IMAGE_HI write is checked only when random_traffic
+  writes to an absent memory.
