@@ -51,13 +51,26 @@ include dv/diag.mk
 include dv/bira/bira.mk
 include dv/fuse/fuse.mk
 include dv/fuse/sys/sys.mk
+include dv/coverage.mk
 
-test: dv-test bira fuse-test fuse-header-check sys-test
+test: dv-test fuse-test fuse-header-check sys-test
+
+# One pool runs every run of the plan, each test of a table in a process of
+# its own. The runs of the test table, the sequencer bench and the analyzer's
+# coverage maps are instrumented, so make coverage reports on their data
+# without running them again.
+.PHONY: dv-test
+
+dv-test: $(TEST_BINS)
+	@$(COV_CLEAR)
+	@status=0; \
+	$(call TEST_POOL,test,$(TEST_OUT),$(TEST_PLAN)) || status=1; \
+	$(COV_MARK); \
+	exit $$status
 
 # =============================================================================
 # Coverage, formal proofs and synthesis
 # =============================================================================
-include dv/coverage.mk
 include dv/formal/formal.mk
 include syn/synth.mk
 include dv/gl.mk
@@ -66,7 +79,8 @@ include dv/gl.mk
 # Mutants
 # =============================================================================
 mutants:
-	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
+	  --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -13,13 +13,12 @@ endif
 COV_MK             := $(lastword $(MAKEFILE_LIST))
 COV_DIR            := $(DV_DIR)/coverage
 COV_BUILD          ?= $(abspath $(or $(BUILD),$(DV_DIR)/../build)/cov)
-COV_JOBS           ?= $(DV_JOBS)
 COV_MIN            ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # The analyzer bench's directed tests and 1,000 random maps reach every line,
 # arm and cover point that 10,000 maps reach; the repair rate itself is
-# measured by the test target
+# measured by the plain bench in make test
 COV_BIRA_MAPS      ?= 1000
 
 COV_HOOK_SV        := $(COV_DIR)/cm_cov_hook.sv
@@ -42,6 +41,7 @@ $(COV_VLT): $(COV_MK)
 	  'coverage_off -file "*cm_tb_*"' \
 	  'coverage_off -file "*cm_seq_tb*"' \
 	  'coverage_off -file "*cm_bira_tb*"' \
+	  'coverage_off -file "*cm_fuse_tb*"' \
 	  'coverage_off -file "*cm_cov_hook*"' \
 	  'coverage_off -file "*formal/cm_*"' > $@
 
@@ -51,24 +51,19 @@ $(COV_VLT): $(COV_MK)
 COV_TABLE_BIN := $(COV_BUILD)/table/Vcm_tb_top
 COV_SEQ_BIN   := $(COV_BUILD)/seq/Vcm_seq_tb
 COV_BIRA_BIN  := $(COV_BUILD)/bira/Vcm_bira_tb
+COV_BINS       = $(COV_TABLE_BIN) $(COV_SEQ_BIN) $(COV_BIRA_BIN)
 COV_HOOK_DEP  := $(COV_HOOK_SV) $(COV_HOOK_CPP) $(COV_VLT)
 
-$(COV_TABLE_BIN): $(DV_RTL_LIST) $(DV_RTL_SRC) $(DV_TB_SRC) $(DV_CPP_SRC) $(wildcard $(DV_DIR)/cpp/*.h) \
-                  $(wildcard $(DV_DIR)/model/*.h) $(DV_RTL_DIR)/cm_assert.svh $(COV_HOOK_DEP)
+$(COV_TABLE_BIN): $(DV_TB_DEPS) $(COV_HOOK_DEP)
 	@mkdir -p $(COV_BUILD)/table
 	$(VERILATOR) $(DV_VFLAGS) $(COV_VFLAGS) +define+CM_COV_BIND=cm_tb_top \
 	  -GTABLE_SEL=0 -CFLAGS -DCM_TABLE_SEL=0 --Mdir $(COV_BUILD)/table \
 	  $(DV_RTL_SRC) $(DV_TB_SRC) $(COV_HOOK_SV) $(abspath $(DV_CPP_SRC) $(COV_HOOK_CPP)) \
 	  > $(COV_BUILD)/table.build.log
 
-$(COV_SEQ_BIN): $(DV_SEQ_RTL_SRC) $(DV_DIR)/seq/cm_seq_tb.sv $(DV_SEQ_CPP_SRC) \
-                $(wildcard $(DV_DIR)/model/*.h) $(wildcard $(DV_DIR)/cpp/cm_m*.h) \
-                $(DV_RTL_DIR)/cm_assert.svh $(COV_HOOK_DEP)
+$(COV_SEQ_BIN): $(DV_SEQ_DEPS) $(COV_HOOK_DEP)
 	@mkdir -p $(COV_BUILD)/seq
-	$(VERILATOR) --cc --exe --build -j $(DV_JOBS) --top-module cm_seq_tb --prefix Vcm_seq_tb \
-	  --assert --x-assign unique --x-initial unique -I$(DV_RTL_DIR) \
-	  $(COV_VFLAGS) +define+CM_COV_BIND=cm_seq_tb \
-	  -CFLAGS "-O2 -std=c++17 $(DV_CPP_INC)" \
+	$(VERILATOR) $(DV_SEQ_VFLAGS) $(COV_VFLAGS) +define+CM_COV_BIND=cm_seq_tb \
 	  --Mdir $(COV_BUILD)/seq $(DV_SEQ_RTL_SRC) $(DV_DIR)/seq/cm_seq_tb.sv $(COV_HOOK_SV) \
 	  $(abspath $(DV_SEQ_CPP_SRC) $(COV_HOOK_CPP)) > $(COV_BUILD)/seq.build.log
 
@@ -79,54 +74,87 @@ $(COV_BIRA_BIN): $(BIRA_RTL_SRC) $(BIRA_TB_SRC) $(BIRA_CPP_SRC) $(BIRA_CPP_HDR) 
 	  --Mdir $(COV_BUILD)/bira $(BIRA_RTL_SRC) $(BIRA_TB_SRC) $(COV_HOOK_SV) \
 	  $(abspath $(BIRA_CPP_SRC) $(COV_HOOK_CPP)) > $(COV_BUILD)/bira.build.log
 
+# Fuse controller benches of fuse.mk, one per build, where it is included
+ifdef FUSE_BUILDS
+COV_FUSE_BIN = $(COV_BUILD)/fuse_$(1)/Vcm_fuse_tb_top
+
+define COV_FUSE_RULE
+$(call COV_FUSE_BIN,$(1)): $(FUSE_RTL_DIR)/cm_fuse_top.f $(FUSE_RTL_SRC) $(FUSE_TB_SRC) $(FUSE_CPP_DEPS) \
+                           $(FUSE_RTL_DIR)/cm_assert.svh $(COV_HOOK_DEP)
+	@mkdir -p $(COV_BUILD)/fuse_$(1)
+	$(VERILATOR) $(FUSE_VFLAGS) $(COV_VFLAGS) +define+CM_COV_BIND=cm_fuse_tb_top \
+	  $(FUSE_PARAMS_$(1)) -CFLAGS $(FUSE_DEFS_$(1)) --Mdir $(COV_BUILD)/fuse_$(1) \
+	  $(FUSE_RTL_SRC) $(FUSE_TB_SRC) $(COV_HOOK_SV) $(abspath $(FUSE_CPP_SRC) $(COV_HOOK_CPP)) \
+	  > $(COV_BUILD)/fuse_$(1).build.log
+endef
+$(foreach build,$(FUSE_BUILDS),$(eval $(call COV_FUSE_RULE,$(build))))
+
+COV_BINS += $(foreach build,$(FUSE_BUILDS),$(call COV_FUSE_BIN,$(build)))
+endif
+
 # =============================================================================
 # Runs
 # =============================================================================
-# One process per top-level test, plus the sequencer and analyzer benches, in
-# parallel. Each run leaves a log and its data files named after it. Test
-# failures belong to the test target: they are listed by the report, and the
-# coverage they reached still counts.
-COV_DAT  := $(COV_BUILD)/dat
-COV_LOG  := $(COV_BUILD)/log
-COV_RUNS := $(COV_BUILD)/runs.txt
+# One process per top-level test of the test table and of each fuse build,
+# plus the sequencer and analyzer benches. These runs are the self-checking
+# runs of the test table and the sequencer bench in make test, which leaves
+# their data behind. Each run leaves a log in the test folder and data files
+# named after it.
+COV_DAT   := $(COV_BUILD)/dat
+COV_FILE   = +verilator+coverage+file+$(COV_DAT)/{name}.dat
+COV_PLAN   = $(call TEST_EACH,table,$(COV_TABLE_BIN),$(DV_RUN_ARGS) $(COV_FILE)) \
+             $(call TEST_ONE,seq,$(COV_SEQ_BIN) $(DV_RUN_ARGS) +cases=$(DV_CASES) $(COV_FILE)) \
+             $(call TEST_ONE,bira_cov,$(COV_BIRA_BIN) +verilator+rand+reset+2 \
+               +verilator+seed+$(BIRA_SEED) --maps $(COV_BIRA_MAPS) --seed $(BIRA_SEED) $(COV_FILE))
+COV_SUITES := table seq bira_cov
 
-COV_RUN_ONE = file=+verilator+coverage+file+$(COV_DAT)/$$0.dat; begin=$$(date +%s); \
-  case "$$0" in \
-  seq)     $(COV_SEQ_BIN) $(DV_RUN_ARGS) +cases=$(DV_CASES) $$file ;; \
-  bira)    $(COV_BIRA_BIN) +verilator+rand+reset+2 +verilator+seed+$(BIRA_SEED) \
-             --maps $(COV_BIRA_MAPS) --seed $(BIRA_SEED) $$file ;; \
-  table.*) $(COV_TABLE_BIN) $(DV_RUN_ARGS) +test=$${0\#table.} $$file ;; \
-  *)       echo "unknown run $$0" ;; \
-  esac > $(COV_LOG)/$$0.log 2>&1; \
-  echo $$(( $$(date +%s) - begin )) > $(COV_LOG)/$$0.time
+ifdef FUSE_BUILDS
+COV_PLAN   += $(foreach build,$(FUSE_BUILDS),\
+                $(call TEST_EACH,fuse_$(build),$(call COV_FUSE_BIN,$(build)),$(FUSE_RUN_ARGS) $(COV_FILE)))
+COV_SUITES += $(addprefix fuse_,$(FUSE_BUILDS))
+endif
+
+TEST_BINS += $(COV_BINS)
+TEST_PLAN += $(COV_PLAN)
+
+# The stamp holds the plan of the runs whose data is in place. Data counts as
+# current only when the plan is the same and no instrumented binary is newer
+# than the stamp. Every pool that runs the plan clears the data and the stamp
+# first, so a run cut short leaves no stamp.
+COV_STAMP := $(COV_BUILD)/data.stamp
+COV_CLEAR  = rm -rf $(COV_DAT) $(COV_STAMP) && mkdir -p $(COV_DAT)
+COV_MARK   = { $(COV_PLAN) } > $(COV_STAMP)
+COV_FRESH  = test -f $(COV_STAMP) && { $(COV_PLAN) } | cmp -s - $(COV_STAMP) && \
+             test -z "$$(find $(COV_BINS) -newer $(COV_STAMP) 2>&1)"
+
+COV_REPORT_RUN = python3 $(COV_REPORT) --runs $(TEST_OUT)/runs.txt --suites $(COV_SUITES) \
+                   --dat $(COV_DAT) --log $(TEST_OUT)/log --rtl $(DV_RTL_DIR) \
+                   --exclusions $(COV_EXCLUDE) --out $(COV_BUILD) --min $(COV_MIN) \
+                   --verilator-coverage $(VERILATOR_COVERAGE)
 
 .PHONY: coverage coverage-build coverage-run coverage-report
 
-coverage-build: $(COV_TABLE_BIN) $(COV_SEQ_BIN) $(COV_BIRA_BIN)
+coverage-build: $(COV_BINS)
 
-# Runs start longest first, by their times in the previous run where there is
-# one, and new runs before every known one
-coverage-run: coverage-build
-	@$(COV_TABLE_BIN) --list > $(COV_BUILD)/table.list
-	@test -s $(COV_BUILD)/table.list
-	@{ echo bira; echo seq; sed 's/^/table./' $(COV_BUILD)/table.list; } | \
-	  while read run; do \
-	    echo "$$(cat $(COV_LOG)/$$run.time 2>/dev/null || echo 999999) $$run"; \
-	  done | sort -s -k1,1nr | cut -d' ' -f2 > $(COV_RUNS)
-	@rm -rf $(COV_DAT) $(COV_LOG)
-	@mkdir -p $(COV_DAT) $(COV_LOG)
-	@echo "coverage: $$(wc -l < $(COV_RUNS)) runs on $(COV_JOBS) processes"
-	@start=$$(date +%s); \
-	xargs -P $(COV_JOBS) -n 1 sh -c '$(COV_RUN_ONE)' < $(COV_RUNS); \
-	echo "coverage: runs took $$(( $$(date +%s) - start )) s" | tee $(COV_BUILD)/run_time.txt
+# Runs the coverage plan anew. Test failures belong to the test target: they
+# are listed by the report, and the coverage they reached still counts.
+coverage-run: $(COV_BINS)
+	@$(COV_CLEAR)
+	@$(call TEST_POOL,coverage,$(TEST_OUT),$(COV_PLAN)) || true
+	@$(COV_MARK)
 
-COV_REPORT_RUN = python3 $(COV_REPORT) --runs $(COV_RUNS) --dat $(COV_DAT) --log $(COV_LOG) \
-                   --rtl $(DV_RTL_DIR) --exclusions $(COV_EXCLUDE) --out $(COV_BUILD) \
-                   --min $(COV_MIN) --verilator-coverage $(VERILATOR_COVERAGE)
-
-# Report on the data of the last run, without running again
-coverage-report:
+# Reports on the data of make test where it is current, and runs the plan
+# first where it is missing or stale
+coverage: $(COV_BINS)
+	@if $(COV_FRESH); then \
+	  echo "coverage: data of the last run of make test"; \
+	else \
+	  $(MAKE) --no-print-directory coverage-run; \
+	fi
 	$(COV_REPORT_RUN)
 
-coverage: coverage-run
+# Reports on the data in place, without running; fails when it is missing or
+# stale
+coverage-report: $(COV_BINS)
+	@$(COV_FRESH) || { echo "coverage: ERROR no current data; run make test or make coverage"; exit 1; }
 	$(COV_REPORT_RUN)

@@ -49,9 +49,12 @@ $(DIAG_RATIO_BIN): $(DV_RTL_LIST) $(DV_RTL_SRC) $(DIAG_RATIO_SV) $(DIAG_RATIO_CP
 	$(VERILATOR) --cc --exe --build -j $(DV_JOBS) \
 	  --top-module cm_tb_ratio_top --prefix Vcm_tb_ratio_top \
 	  --assert --x-assign unique --x-initial unique -I$(DV_RTL_DIR) \
-	  -CFLAGS "-O2 -std=c++17 $(DV_CPP_INC)" \
-	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  -CFLAGS "-std=c++17 $(DV_CPP_INC)" $(DV_VL_OPT) \
 	  --Mdir $(DIAG_BUILD)/ratio $(DV_RTL_SRC) $(DIAG_RATIO_SV) $(abspath $(DIAG_RATIO_CPP))
+
+TEST_BINS += $(DIAG_CHECK) $(DIAG_RATIO_BIN)
+TEST_PLAN += $(call TEST_ONE,ratio,$(DIAG_RATIO_BIN) $(DIAG_RATIO_ARGS)) \
+             $(call TEST_ONE,diag_check,$(DIAG_CHECK))
 
 # =============================================================================
 # Targets
@@ -65,4 +68,3 @@ ratio: $(DIAG_RATIO_BIN)
 	$(DIAG_RATIO_BIN) $(DIAG_RATIO_ARGS)
 
 dv-build: $(DIAG_CHECK) $(DIAG_RATIO_BIN)
-dv-test: diag-check ratio

@@ -8,6 +8,7 @@ BIRA_BUILD  ?= $(if $(BUILD),$(BUILD)/bira_tb,$(BIRA_DIR)/../../build/bira_tb)
 BIRA_MAPS   ?= 10000
 BIRA_SEED   ?= 1
 BIRA_JOBS   ?= 4
+BIRA_OPT    ?= -O2
 VERILATOR   ?= verilator
 
 # Packages first, then the analyzer files and the repair unit
@@ -32,8 +33,8 @@ BIRA_VFLAGS   = --cc --exe --build -j $(BIRA_JOBS) \
                 --top-module cm_bira_tb --prefix Vcm_bira_tb \
                 --assert --x-assign unique --x-initial unique -Wno-fatal \
                 -I$(BIRA_RTL) -y $(BIRA_RTL) \
-                -CFLAGS "-O2 -std=c++17 -I$(abspath $(BIRA_DIR)/../model) -I$(abspath $(BIRA_DIR)/../cpp)" \
-                -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+                -CFLAGS "-std=c++17 -I$(abspath $(BIRA_DIR)/../model) -I$(abspath $(BIRA_DIR)/../cpp)" \
+                -MAKEFLAGS "OPT_FAST=$(BIRA_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(BIRA_OPT)"
 
 BIRA_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(BIRA_SEED) \
                  --maps $(BIRA_MAPS) --seed $(BIRA_SEED)
@@ -49,12 +50,20 @@ $(BIRA_CHECK): $(BIRA_DIR)/cm_bira_check.cpp $(BIRA_DIR)/cm_bira_model.cpp $(BIR
 	mkdir -p $(BIRA_BUILD)
 	$(CXX) -O2 -std=c++17 -Wall -Wextra -o $@ $(BIRA_DIR)/cm_bira_check.cpp $(BIRA_DIR)/cm_bira_model.cpp
 
+# Directed tests, 10,000 random maps and the repair rate, in one run of make
+# test
+TEST_BINS += $(BIRA_BIN)
+TEST_PLAN += $(call TEST_ONE,bira,$(BIRA_BIN) $(BIRA_RUN_ARGS))
+
 # =============================================================================
 # Targets
 # =============================================================================
-.PHONY: bira bira-build bira-check
+.PHONY: bira bira-build bira-build-bench bira-check
 
 bira-build: $(BIRA_BIN) $(BIRA_CHECK)
+
+# The bench alone, for the mutant runs
+bira-build-bench: $(BIRA_BIN)
 
 # Allocator self-check and generator mix, no RTL needed
 bira-check: $(BIRA_CHECK)

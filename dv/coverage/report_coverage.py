@@ -14,19 +14,30 @@ import sys
 POINT = re.compile(r"^C '\x01(.*)' (\d+)$")
 COVER_MACRO = re.compile(r"^\s*`CM_COVER\(\s*(\w+)\s*,", re.M)
 ARMS = {"if", "else", "elsif", "cond_then", "cond_else", "case"}
+COVERAGE_FILE = "+verilator+coverage+file+"
 
 
 def fail(message):
     sys.exit(f"coverage: ERROR {message}")
 
 
+# The run list of the test runner holds a name, a kind and a command a line;
+# the runs that write coverage data are those of the report
 def check_runs(args):
-    runs = open(args.runs).read().split()
+    runs = []
+    for line in open(args.runs):
+        name, _, command = line.rstrip("\n").split("\t", 2)
+        if COVERAGE_FILE in command:
+            runs.append(name)
     if not runs:
-        fail(f"{args.runs}: no runs listed")
+        fail(f"{args.runs}: no coverage runs listed")
+    for suite in args.suites:
+        if not any(run == suite or run.startswith(suite + ".") for run in runs):
+            fail(f"{args.runs}: no run of {suite}")
     data, failures = [], []
     for run in runs:
-        files = glob.glob(os.path.join(args.dat, f"{run}_*.dat"))
+        files = [path for path in glob.glob(os.path.join(args.dat, f"{glob.escape(run)}_*.dat"))
+                 if re.fullmatch(re.escape(run) + r"_\d+\.dat", os.path.basename(path))]
         if not files:
             fail(f"{run}: no coverage data file")
         data += sorted(files)
@@ -106,6 +117,8 @@ def main():
     parser = argparse.ArgumentParser(description="RTL coverage from Verilator data files")
     for option in ("runs", "dat", "log", "rtl", "exclusions", "out"):
         parser.add_argument(f"--{option}", required=True)
+    parser.add_argument("--suites", nargs="+", default=[],
+                        help="runs or listed suites that must have written data")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     args = parser.parse_args()
