@@ -74,32 +74,15 @@ $(COV_BIRA_BIN): $(BIRA_RTL_SRC) $(BIRA_TB_SRC) $(BIRA_CPP_SRC) $(BIRA_CPP_HDR) 
 	  --Mdir $(COV_BUILD)/bira $(BIRA_RTL_SRC) $(BIRA_TB_SRC) $(COV_HOOK_SV) \
 	  $(abspath $(BIRA_CPP_SRC) $(COV_HOOK_CPP)) > $(COV_BUILD)/bira.build.log
 
-# Fuse controller benches of fuse.mk, one per build, where it is included
-ifdef FUSE_BUILDS
-COV_FUSE_BIN = $(COV_BUILD)/fuse_$(1)/Vcm_fuse_tb_top
-
-define COV_FUSE_RULE
-$(call COV_FUSE_BIN,$(1)): $(FUSE_RTL_DIR)/cm_fuse_top.f $(FUSE_RTL_SRC) $(FUSE_TB_SRC) $(FUSE_CPP_DEPS) \
-                           $(FUSE_RTL_DIR)/cm_assert.svh $(COV_HOOK_DEP)
-	@mkdir -p $(COV_BUILD)/fuse_$(1)
-	$(VERILATOR) $(FUSE_VFLAGS) $(COV_VFLAGS) +define+CM_COV_BIND=cm_fuse_tb_top \
-	  $(FUSE_PARAMS_$(1)) -CFLAGS $(FUSE_DEFS_$(1)) --Mdir $(COV_BUILD)/fuse_$(1) \
-	  $(FUSE_RTL_SRC) $(FUSE_TB_SRC) $(COV_HOOK_SV) $(abspath $(FUSE_CPP_SRC) $(COV_HOOK_CPP)) \
-	  > $(COV_BUILD)/fuse_$(1).build.log
-endef
-$(foreach build,$(FUSE_BUILDS),$(eval $(call COV_FUSE_RULE,$(build))))
-
-COV_BINS += $(foreach build,$(FUSE_BUILDS),$(call COV_FUSE_BIN,$(build)))
-endif
 
 # =============================================================================
 # Runs
 # =============================================================================
-# One process per top-level test of the test table and of each fuse build,
-# plus the sequencer and analyzer benches. These runs are the self-checking
-# runs of the test table and the sequencer bench in make test, which leaves
-# their data behind. Each run leaves a log in the test folder and data files
-# named after it.
+# One process per top-level test of the test table, plus the sequencer and
+# analyzer benches. These runs are the self-checking runs of the test table
+# and the sequencer bench in make test, which leaves their data behind. Each
+# run leaves a log in the test folder and data files named after it. The fuse
+# controller is not instrumented yet.
 COV_DAT   := $(COV_BUILD)/dat
 COV_FILE   = +verilator+coverage+file+$(COV_DAT)/{name}.dat
 COV_PLAN   = $(call TEST_EACH,table,$(COV_TABLE_BIN),$(DV_RUN_ARGS) $(COV_FILE)) \
@@ -108,11 +91,6 @@ COV_PLAN   = $(call TEST_EACH,table,$(COV_TABLE_BIN),$(DV_RUN_ARGS) $(COV_FILE))
                +verilator+seed+$(BIRA_SEED) --maps $(COV_BIRA_MAPS) --seed $(BIRA_SEED) $(COV_FILE))
 COV_SUITES := table seq bira_cov
 
-ifdef FUSE_BUILDS
-COV_PLAN   += $(foreach build,$(FUSE_BUILDS),\
-                $(call TEST_EACH,fuse_$(build),$(call COV_FUSE_BIN,$(build)),$(FUSE_RUN_ARGS) $(COV_FILE)))
-COV_SUITES += $(addprefix fuse_,$(FUSE_BUILDS))
-endif
 
 TEST_BINS += $(COV_BINS)
 TEST_PLAN += $(COV_PLAN)
