@@ -108,7 +108,7 @@ COV_FRESH  = test -f $(COV_STAMP) && { $(COV_PLAN) } | cmp -s - $(COV_STAMP) && 
 COV_REPORT_RUN = python3 $(COV_REPORT) --runs $(TEST_OUT)/runs.txt --suites $(COV_SUITES) \
                    --dat $(COV_DAT) --log $(TEST_OUT)/log --rtl $(DV_RTL_DIR) \
                    --exclusions $(COV_EXCLUDE) --out $(COV_BUILD) --min $(COV_MIN) \
-                   --verilator-coverage $(VERILATOR_COVERAGE)
+                   --verilator-coverage $(VERILATOR_COVERAGE) --skip 'cm_fuse_*.sv'
 
 .PHONY: coverage coverage-build coverage-run coverage-report
 

@@ -5,6 +5,7 @@
 
 import argparse
 import collections
+import fnmatch
 import glob
 import os
 import re
@@ -120,6 +121,8 @@ def main():
     parser.add_argument("--suites", nargs="+", default=[],
                         help="runs or listed suites that must have written data")
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--skip", nargs="*", default=[],
+                        help="file patterns of a block that no build instruments yet")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     args = parser.parse_args()
     rtl, tool = os.path.normpath(args.rtl), args.verilator_coverage
@@ -140,6 +143,8 @@ def main():
     # Cover points of the RTL against the counted ones
     declared = []
     for path in sorted(glob.glob(os.path.join(rtl, "*.sv"))):
+        if any(fnmatch.fnmatch(os.path.basename(path), pattern) for pattern in args.skip):
+            continue
         text = open(path).read()
         for match in COVER_MACRO.finditer(text):
             key = (os.path.basename(path), match.group(1))
@@ -152,6 +157,8 @@ def main():
     cover_hit = sum(1 for key in declared if covers[key])
 
     print(f"Runs {len(runs)}, data files {len(data)}, annotated sources in {annotate}")
+    if args.skip:
+        print(f"Not instrumented, so not reported: {' '.join(args.skip)}")
     figures = []
     for title, table in (("lines", lines), ("branches", arms)):
         hit = sum(1 for counts in table.values() for count in counts.values() if count)
