@@ -273,8 +273,10 @@ Verification (`make test`, `make formal`, `make formal-wide`,
 | Mutants, deliberate test bugs (`make mutants`) | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason |
 
 The coverage figure above is from `make coverage` on a clean clone of
-release 1.0. The CI run of the current state gave 99.3% of lines and 99.2%
-of branches of the MBIST RTL, with every MBIST cover point hit.
+release 1.0. On the current state the report of `make coverage` over the
+data of `make test` gave the same 99.5% of lines, 99.1% of branches and 57
+of 57 cover points of the MBIST RTL. It leaves out the fuse controller's
+files and says so, because no build instruments them yet.
 
 CI run time, measured by stage on this 8-core machine while other builds
 ran beside it, before the changes of the CI flow (release 1.0 plus nothing
