@@ -285,8 +285,11 @@ coverage` 744 s and `make mutants` 1,539 s, in all 68 minutes of wall time
 and 10,200 s of CPU time. After the changes, with the fuse controller's
 tests, system tests and 30 mutants added, a clean clone took 940 s (16
 minutes, 5,312 s of CPU time) from the start to the end of `make coverage`,
-with a second CI run beside it. A run restricted to two cores was not
-completed, so the two-core time is not measured.
+with a second CI run beside it, and `make mutants` on a clean clone took 475
+s for all 60 mutants (60 of 60 pass). A whole run by stage, with another CI
+run beside it, took 1,858 s (31 minutes) and 7,583 s of CPU time. A run
+restricted to two cores was not completed, so the two-core time is not
+measured. The CPU time suggests about an hour.
 
 ### Repair-fuse controller
 
