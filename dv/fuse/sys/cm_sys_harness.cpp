@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include "cm_sys_harness.h"
+#include "cm_wide_port.h"
 
 #include <algorithm>
 #include <cstdio>
@@ -24,54 +25,6 @@ constexpr unsigned kMaxMessages    = 8;
 constexpr size_t   kFuncLogCap     = 100'000;
 constexpr unsigned kApbAccessLimit = 64;
 constexpr unsigned kSigW           = 55;
-
-// =============================================================================
-// Wide port helpers
-// =============================================================================
-template <class Wide>
-uint64_t get_field(const Wide& w, unsigned lsb, unsigned width) {
-  uint64_t v = 0;
-  for (unsigned i = 0; i < width; ++i) {
-    const unsigned b = lsb + i;
-    v |= uint64_t((w[b / 32] >> (b % 32)) & 1u) << i;
-  }
-  return v;
-}
-
-template <class Wide>
-void set_field(Wide& w, unsigned lsb, unsigned width, uint64_t v) {
-  for (unsigned i = 0; i < width; ++i) {
-    const unsigned b = lsb + i;
-    const uint32_t m = 1u << (b % 32);
-    if ((v >> i) & 1u)
-      w[b / 32] |= m;
-    else
-      w[b / 32] &= ~m;
-  }
-}
-
-// Words of 256 bits sit at multiples of 32 bits
-template <class Wide>
-Word get_word(const Wide& w, unsigned lsb) {
-  Word out = zero_word();
-  for (unsigned k = 0; k < 8; ++k) out[k / 2] |= uint64_t(w[lsb / 32 + k]) << (32 * (k % 2));
-  return out;
-}
-
-template <class Wide>
-void set_word(Wide& w, unsigned lsb, const Word& v) {
-  for (unsigned k = 0; k < 8; ++k) w[lsb / 32 + k] = uint32_t(v[k / 2] >> (32 * (k % 2)));
-}
-
-Word from_sv(const svBitVecVal* v) {
-  Word w = zero_word();
-  for (unsigned k = 0; k < 8; ++k) w[k / 2] |= uint64_t(v[k]) << (32 * (k % 2));
-  return w;
-}
-
-void to_sv(const Word& w, svBitVecVal* v) {
-  for (unsigned k = 0; k < 8; ++k) v[k] = uint32_t(w[k / 2] >> (32 * (k % 2)));
-}
 
 uint64_t fnv(const std::string& s) {
   uint64_t h = 1469598103934665603ull;
@@ -795,9 +748,9 @@ void cm_dpi_macro_cycle(unsigned int mem_id, svBit ce, svBit we, unsigned int ad
                         const svBitVecVal* mon_func_wdata, svBitVecVal* rdata) {
   cm::Word out = cm::zero_word();
   if (cm::sys::Harness* h = current_harness())
-    h->dpi_macro_cycle(mem_id, ce != 0, we != 0, addr, cm::sys::from_sv(wdata), repair,
-                       mon_sel[0] & 0xffu, mon_cmd[0] & 3u, mon_addr, cm::sys::from_sv(mon_data),
+    h->dpi_macro_cycle(mem_id, ce != 0, we != 0, addr, cm::from_sv(wdata), repair,
+                       mon_sel[0] & 0xffu, mon_cmd[0] & 3u, mon_addr, cm::from_sv(mon_data),
                        mon_rst_n != 0, mon_func_ce != 0, mon_func_we != 0, mon_func_addr,
-                       cm::sys::from_sv(mon_func_wdata), out);
-  cm::sys::to_sv(out, rdata);
+                       cm::from_sv(mon_func_wdata), out);
+  cm::to_sv(out, rdata);
 }
