@@ -15,6 +15,7 @@ module cm_fuse_enc
     // The assertions' disable iff reads the asynchronous reset as a plain signal
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input logic test_en_i,
 
     input logic [NUM_MEMS-1:0] dirty_i,
 
@@ -45,12 +46,15 @@ module cm_fuse_enc
   localparam int unsigned SESSION_LEN_W = 12;
   localparam int unsigned RECORDS_W = 6;
   localparam int unsigned FIELD_BIT_W = 4;
+  localparam int unsigned WIDTH_W = FIELD_BIT_W + 1;
   localparam int unsigned ID_BIT_W = $clog2(MEM_ID_W);
   localparam int unsigned MASK_BIT_W = $clog2(REC_MASK_W);
   localparam int unsigned IO_BIT_W = $clog2(REPAIR_IO_W);
 
   `CM_STATIC_ASSERT(s_field_bits, (1 << FIELD_BIT_W) >= CRC_W && (1 << FIELD_BIT_W) >= REPAIR_ROW_W)
   `CM_STATIC_ASSERT(s_length_bits, SESSION_LEN_W > LEN_W)
+  `CM_STATIC_ASSERT(s_length_max, NUM_MEMS * (REC_HEAD_W + 2 * (REPAIR_ROW_W + REPAIR_IO_W))
+                    + MIN_DATA_LEN <= MAX_LEN)
 
   // The length pass walks the records one field per cycle and then runs the
   // header's marker and length through the CRC, so the bit pass starts with
@@ -71,53 +75,54 @@ module cm_fuse_enc
   // ===========================================================================
   // State
   // ===========================================================================
-  logic                             busy_q;
-  logic                             busy_d;
-  logic                             bits_q;
-  logic                             bits_d;
-  field_e                           field_q;
-  field_e                           field_d;
-  logic         [  FIELD_BIT_W-1:0] bit_q;
-  logic         [  FIELD_BIT_W-1:0] bit_d;
-  logic         [     MEM_ID_W-1:0] id_q;
-  logic         [     MEM_ID_W-1:0] id_d;
-  logic                             loaded_q;
-  logic                             loaded_d;
-  cm_repair_t                       value_q;
-  logic         [     NUM_MEMS-1:0] session_q;
-  logic         [     NUM_MEMS-1:0] session_d;
-  logic         [SESSION_LEN_W-1:0] len_q;
-  logic         [SESSION_LEN_W-1:0] len_d;
-  logic         [    RECORDS_W-1:0] records_q;
-  logic         [    RECORDS_W-1:0] records_d;
-  logic         [        CRC_W-1:0] crc_q;
-  logic         [        CRC_W-1:0] crc_d;
-  logic                             len_done_q;
-  logic                             len_done_d;
+  logic                     busy_q;
+  logic                     busy_d;
+  logic                     bits_q;
+  logic                     bits_d;
+  field_e                   field_q;
+  field_e                   field_d;
+  logic   [FIELD_BIT_W-1:0] bit_q;
+  logic   [FIELD_BIT_W-1:0] bit_d;
+  logic                     loaded_q;
+  logic                     loaded_d;
+  logic                     len_done_q;
+  logic                     len_done_d;
+  logic   [   MEM_ID_W-1:0] id_q;
+  logic   [   MEM_ID_W-1:0] id_d;
+
+  // Registers behind clock gates
+  cm_repair_t               value_q;
+  logic   [   NUM_MEMS-1:0] session_q;
+  logic   [      LEN_W-1:0] len_q;
+  logic   [      LEN_W-1:0] len_d;
+  logic   [  RECORDS_W-1:0] records_q;
+  logic   [  RECORDS_W-1:0] records_d;
+  logic   [      CRC_W-1:0] crc_q;
+  logic   [      CRC_W-1:0] crc_d;
 
   // ===========================================================================
   // Record fields
   // ===========================================================================
-  cm_fuse_cfg_t                     cfg;
-  logic         [   REC_MASK_W-1:0] use_mask;
-  logic                             record_field;
-  logic         [  FIELD_BIT_W-1:0] last_bit;
-  logic                             field_bit;
+  cm_fuse_cfg_t                   cfg;
+  logic         [ REC_MASK_W-1:0] use_mask;
+  logic                           record_field;
+  logic         [    WIDTH_W-1:0] field_width;
+  logic                           field_bit;
 
   assign cfg          = FUSE_TABLE[id_q];
   assign use_mask     = {value_q.io_en, value_q.row_en};
   assign record_field = field_q inside {FLD_ID, FLD_MASK, FLD_ROW0, FLD_ROW1, FLD_IO0, FLD_IO1};
 
   always_comb begin
-    last_bit = FIELD_BIT_W'(CRC_W - 1);
+    field_width = WIDTH_W'(CRC_W);
     unique case (field_q)
-      FLD_ID:             last_bit = FIELD_BIT_W'(MEM_ID_W - 1);
-      FLD_MASK:           last_bit = FIELD_BIT_W'(REC_MASK_W - 1);
-      FLD_ROW0, FLD_ROW1: last_bit = cfg.row_bits - FIELD_BIT_W'(1'b1);
-      FLD_IO0, FLD_IO1:   last_bit = cfg.io_bits - FIELD_BIT_W'(1'b1);
-      FLD_MARKER:         last_bit = FIELD_BIT_W'(MARKER_W - 1);
-      FLD_LENGTH:         last_bit = FIELD_BIT_W'(LEN_W - 1);
-      FLD_SEEK, FLD_CRC:  last_bit = FIELD_BIT_W'(CRC_W - 1);
+      FLD_ID:             field_width = WIDTH_W'(MEM_ID_W);
+      FLD_MASK:           field_width = WIDTH_W'(REC_MASK_W);
+      FLD_ROW0, FLD_ROW1: field_width = WIDTH_W'(cfg.row_bits);
+      FLD_IO0, FLD_IO1:   field_width = WIDTH_W'(cfg.io_bits);
+      FLD_MARKER:         field_width = WIDTH_W'(MARKER_W);
+      FLD_LENGTH:         field_width = WIDTH_W'(LEN_W);
+      FLD_SEEK, FLD_CRC:  field_width = WIDTH_W'(CRC_W);
     endcase
   end
 
@@ -184,12 +189,16 @@ module cm_fuse_enc
   // ===========================================================================
   // Field sequencer
   // ===========================================================================
-  logic step;
-  logic field_end;
-  logic record_end;
-  logic enter_record;
-  logic crc_in;
-  logic image_take;
+  logic                   step;
+  logic [    WIDTH_W-1:0] next_bit;
+  logic                   field_end;
+  logic                   record_end;
+  logic                   enter_record;
+  logic                   next_record;
+  logic                   crc_step;
+  logic                   len_step;
+  logic                   crc_in;
+  logic                   image_take;
 
   assign img_req_o = busy_q && (field_q == FLD_ID || field_q == FLD_MASK) && !loaded_q;
   assign img_mem_o = id_q;
@@ -211,10 +220,14 @@ module cm_fuse_enc
   end
 
   // The length pass takes a whole record field per cycle
-  assign field_end = step && ((!bits_q && record_field) || bit_q == last_bit);
+  assign next_bit = WIDTH_W'(bit_q) + WIDTH_W'(1'b1);
+  assign field_end = step && ((!bits_q && record_field) || next_bit == field_width);
   assign record_end   = field_end && field_q inside {FLD_MASK, FLD_ROW0, FLD_ROW1, FLD_IO0, FLD_IO1}
                      && later_fields == '0;
   assign enter_record = (busy_q && field_q == FLD_SEEK) || record_end;
+  assign next_record = enter_record && next_found;
+  assign crc_step = step && (bits_q || field_q inside {FLD_MARKER, FLD_LENGTH});
+  assign len_step = field_end && !bits_q && record_field;
   assign crc_in = field_q == FLD_CRC ? crc_q[CRC_W-1] : field_bit;
 
   always_comb begin
@@ -224,23 +237,11 @@ module cm_fuse_enc
     bit_d      = bit_q;
     id_d       = id_q;
     loaded_d   = loaded_q || image_take;
-    session_d  = session_q;
-    len_d      = len_q;
-    records_d  = records_q;
-    crc_d      = crc_q;
     len_done_d = 1'b0;
 
     // Bit of the current field
     if (step) begin
-      bit_d = bit_q + FIELD_BIT_W'(1'b1);
-      if (bits_q || field_q inside {FLD_MARKER, FLD_LENGTH}) begin
-        crc_d = {crc_q[CRC_W-2:0], 1'b0} ^ ((crc_in ^ crc_q[CRC_W-1]) ? CRC_POLY : '0);
-      end
-    end
-
-    // Record length
-    if (field_end && !bits_q && record_field) begin
-      len_d = len_q + SESSION_LEN_W'(last_bit) + SESSION_LEN_W'(1'b1);
+      bit_d = next_bit[FIELD_BIT_W-1:0];
     end
 
     // Next field
@@ -266,10 +267,9 @@ module cm_fuse_enc
     if (enter_record) begin
       bit_d = '0;
       if (next_found) begin
-        field_d   = FLD_ID;
-        id_d      = next_id;
-        loaded_d  = 1'b0;
-        records_d = records_q + RECORDS_W'(!bits_q);
+        field_d  = FLD_ID;
+        id_d     = next_id;
+        loaded_d = 1'b0;
       end else begin
         field_d = bits_q ? FLD_CRC : FLD_MARKER;
       end
@@ -277,14 +277,10 @@ module cm_fuse_enc
 
     // Pass start
     if (len_start_i) begin
-      busy_d    = 1'b1;
-      bits_d    = 1'b0;
-      field_d   = FLD_SEEK;
-      bit_d     = '0;
-      session_d = dirty_i;
-      len_d     = (|dirty_i) ? SESSION_LEN_W'(MIN_DATA_LEN) : '0;
-      records_d = '0;
-      crc_d     = CRC_INIT;
+      busy_d  = 1'b1;
+      bits_d  = 1'b0;
+      field_d = FLD_SEEK;
+      bit_d   = '0;
     end else if (bits_start_i) begin
       busy_d  = 1'b1;
       bits_d  = 1'b1;
@@ -301,10 +297,6 @@ module cm_fuse_enc
       bit_q      <= '0;
       id_q       <= '0;
       loaded_q   <= 1'b0;
-      session_q  <= '0;
-      len_q      <= '0;
-      records_q  <= '0;
-      crc_q      <= CRC_INIT;
       len_done_q <= 1'b0;
     end else begin
       busy_q     <= busy_d;
@@ -313,25 +305,122 @@ module cm_fuse_enc
       bit_q      <= bit_d;
       id_q       <= id_d;
       loaded_q   <= loaded_d;
-      session_q  <= session_d;
-      len_q      <= len_d;
-      records_q  <= records_d;
-      crc_q      <= crc_d;
       len_done_q <= len_done_d;
     end
   end
 
+  // ===========================================================================
+  // Gated registers
+  // ===========================================================================
+  // The pass start shares each gate with the register's own update, and the
+  // start never meets an update since both passes start idle. The ID stays on
+  // the free clock because it addresses the image's read port while the
+  // encoder is idle.
+  logic value_clk;
+  logic session_clk;
+  logic crc_clk;
+  logic len_clk;
+  logic record_clk;
+
+  cm_clk_gate u_value_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (image_take),
+      .test_en_i(test_en_i),
+      .clk_o    (value_clk)
+  );
+
+  cm_clk_gate u_session_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (len_start_i),
+      .test_en_i(test_en_i),
+      .clk_o    (session_clk)
+  );
+
+  cm_clk_gate u_crc_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (crc_step || len_start_i),
+      .test_en_i(test_en_i),
+      .clk_o    (crc_clk)
+  );
+
+  cm_clk_gate u_len_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (len_step || len_start_i),
+      .test_en_i(test_en_i),
+      .clk_o    (len_clk)
+  );
+
+  cm_clk_gate u_record_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (next_record || len_start_i),
+      .test_en_i(test_en_i),
+      .clk_o    (record_clk)
+  );
+
   // Entry value, taken in the grant cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge value_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       value_q <= '0;
-    end else if (image_take) begin
+    end else begin
       value_q <= img_value_i;
     end
   end
 
+  always_ff @(posedge session_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      session_q <= '0;
+    end else begin
+      session_q <= dirty_i;
+    end
+  end
+
+  // CRC, the header runs through it in the length pass
+  always_comb begin
+    if (len_start_i) begin
+      crc_d = CRC_INIT;
+    end else begin
+      crc_d = {crc_q[CRC_W-2:0], 1'b0} ^ ((crc_in ^ crc_q[CRC_W-1]) ? CRC_POLY : '0);
+    end
+  end
+
+  always_ff @(posedge crc_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_q <= CRC_INIT;
+    end else begin
+      crc_q <= crc_d;
+    end
+  end
+
+  // Session length, a whole record field per step
+  always_comb begin
+    if (len_start_i) begin
+      len_d = (|dirty_i) ? LEN_W'(MIN_DATA_LEN) : '0;
+    end else begin
+      len_d = len_q + LEN_W'(field_width);
+    end
+  end
+
+  always_ff @(posedge len_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      len_q <= '0;
+    end else begin
+      len_q <= len_d;
+    end
+  end
+
+  // Record count
+  assign records_d = len_start_i ? '0 : records_q + RECORDS_W'(!bits_q);
+
+  always_ff @(posedge record_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      records_q <= '0;
+    end else begin
+      records_q <= records_d;
+    end
+  end
+
   assign len_done_o = len_done_q;
-  assign len_o      = len_q;
+  assign len_o      = SESSION_LEN_W'(len_q);
   assign records_o  = records_q;
   assign session_o  = session_q;
 
@@ -373,16 +462,17 @@ module cm_fuse_enc
   `CM_ASSERT_HANDSHAKE(a_img, img_req_o, img_gnt_i, img_mem_o, clk_i, rst_ni)
   `CM_ASSERT(a_len_start_idle, len_start_i |-> !busy_q && !bits_start_i, clk_i, rst_ni)
   `CM_ASSERT(a_bits_after_length,
-             bits_start_i |-> !busy_q && armed_q && len_q != '0 && len_q <= SESSION_LEN_W'(MAX_LEN),
-             clk_i, rst_ni)
+             bits_start_i |-> !busy_q && armed_q && len_q != '0, clk_i, rst_ni)
   `CM_ASSERT(a_dirty_present, len_start_i |-> (dirty_i & ~present_mask) == '0, clk_i, rst_ni)
   `CM_ASSERT(a_value_canonical, image_take |-> img_value_i == canonical(img_value_i, cfg), clk_i,
              rst_ni)
   `CM_ASSERT(a_record_in_session, busy_q && record_field |-> session_q[id_q], clk_i, rst_ni)
   `CM_ASSERT(a_field_widths, busy_q && record_field |-> cfg.row_bits != '0 && cfg.io_bits != '0,
              clk_i, rst_ni)
+  // The length register holds MAX_LEN at most, so an overlong session shows as a wrap
+  `CM_ASSERT(a_length_no_wrap, len_step |-> len_d > len_q, clk_i, rst_ni)
   `CM_ASSERT(a_session_length,
-             bit_take && bit_last_o |-> sent_q + SESSION_LEN_W'(HEADER_W + 1) == len_q, clk_i,
+             bit_take && bit_last_o |-> sent_q + SESSION_LEN_W'(HEADER_W + 1) == len_o, clk_i,
              rst_ni)
   `CM_ASSERT(a_crc_closes, bit_take && bit_last_o |=> crc_q == '0, clk_i, rst_ni)
   `CM_ASSERT(a_header_pass, busy_q && field_q inside {FLD_MARKER, FLD_LENGTH} |-> !bits_q, clk_i,

@@ -399,6 +399,7 @@ module cm_fuse_top
   ) u_enc (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
+      .test_en_i   (test_en_i),
       .dirty_i     (dirty),
       .len_start_i (enc_len_start),
       .len_done_o  (enc_len_done),
