@@ -18,6 +18,7 @@ module cm_fuse_dec
     // The assertions' disable iff reads the asynchronous reset as a plain signal
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input logic test_en_i,
 
     // One pass over the session at pos_i, len_i bits
     input  logic              start_i,
@@ -46,8 +47,6 @@ module cm_fuse_dec
   // ===========================================================================
   localparam int unsigned FETCH_W = LEN_W + 1 - WORD_BIT_W;
   localparam int unsigned FIELD_BIT_W = 4;
-  localparam int unsigned MASK_BIT_W = $clog2(REC_MASK_W);
-  localparam int unsigned IO_BIT_W = $clog2(REPAIR_IO_W);
   localparam int unsigned HEADER_WORDS = HEADER_W / WORD_W;
 
   `CM_STATIC_ASSERT(s_array_words, ARRAY_BITS >= 64 && (1 << BIT_AW) == ARRAY_BITS)
@@ -98,6 +97,8 @@ module cm_fuse_dec
   logic [WORD_BIT_W-1:0] index_q;
   logic                  take;
   logic                  word_used;
+  logic                  word_load;
+  logic                  next_load;
   logic                  in_bit;
   logic                  rd_take;
 
@@ -107,43 +108,29 @@ module cm_fuse_dec
   assign rd_take = rd_valid_o && rd_ready_i;
   assign in_bit = word_q[index_q];
   assign word_used = take && index_q == WORD_BIT_W'(WORD_W - 1);
+  assign next_load = rd_done_i && word_valid_q && !word_used;
+  assign word_load = rd_done_i && !next_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      word_q       <= '0;
       word_valid_q <= 1'b0;
-      next_q       <= '0;
       next_valid_q <= 1'b0;
       pending_q    <= 1'b0;
       hold_q       <= 1'b0;
-      rd_word_q    <= '0;
-      fetch_q      <= '0;
-      index_q      <= '0;
     end else begin
       hold_q <= rd_valid_o && !rd_ready_i;
 
       if (rd_take) begin
         pending_q <= 1'b1;
-        rd_word_q <= rd_word_q + WORD_AW'(1'b1);
-        fetch_q   <= fetch_q - FETCH_W'(1'b1);
       end else if (rd_done_i) begin
         pending_q <= 1'b0;
       end
 
-      if (take) begin
-        index_q <= index_q + WORD_BIT_W'(1'b1);
-      end
-
-      if (rd_done_i) begin
-        if (word_valid_q && !word_used) begin
-          next_q       <= rd_data_i;
-          next_valid_q <= 1'b1;
-        end else begin
-          word_q       <= rd_data_i;
-          word_valid_q <= 1'b1;
-        end
+      if (next_load) begin
+        next_valid_q <= 1'b1;
+      end else if (word_load) begin
+        word_valid_q <= 1'b1;
       end else if (word_used) begin
-        word_q       <= next_q;
         word_valid_q <= next_valid_q;
         next_valid_q <= 1'b0;
       end
@@ -151,9 +138,6 @@ module cm_fuse_dec
       if (start_i) begin
         word_valid_q <= 1'b0;
         next_valid_q <= 1'b0;
-        rd_word_q    <= word_start;
-        fetch_q      <= fetch_start;
-        index_q      <= pos_i[WORD_BIT_W-1:0];
       end
     end
   end
@@ -161,16 +145,19 @@ module cm_fuse_dec
   // ===========================================================================
   // Record fields
   // ===========================================================================
-  logic                           records_q;
-  field_e                         field_q;
-  logic         [FIELD_BIT_W-1:0] bit_q;
-  logic         [   MEM_ID_W-1:0] id_q;
-  cm_repair_t                     value_q;
-  cm_fuse_cfg_t                   cfg;
-  logic         [FIELD_BIT_W-1:0] last_bit;
-  logic         [ REC_MASK_W-1:0] use_mask;
-  logic         [ REC_MASK_W-1:0] later_fields;
-  field_e                         next_field;
+  logic                                       records_q;
+  field_e                                     field_q;
+  logic         [          FIELD_BIT_W-1:0] bit_q;
+  logic         [             MEM_ID_W-1:0] id_q;
+  logic         [           REC_MASK_W-1:0] mask_q;
+  logic         [1:0][    REPAIR_ROW_W-1:0] row_q;
+  logic         [1:0][     REPAIR_IO_W-1:0] io_q;
+  cm_fuse_cfg_t                             cfg;
+  logic         [          FIELD_BIT_W-1:0] last_bit;
+  logic         [           REC_MASK_W-1:0] mask_d;
+  logic         [           REC_MASK_W-1:0] use_mask;
+  logic         [           REC_MASK_W-1:0] later_fields;
+  field_e                                   next_field;
 
   assign cfg = FUSE_TABLE[id_q];
 
@@ -184,12 +171,12 @@ module cm_fuse_dec
     endcase
   end
 
-  // The last mask bit decides the next field in the cycle it is read
+  // The mask shifts in from the top, so its last bit decides the next field
+  // in the cycle it is read
+  assign mask_d = {in_bit, mask_q[REC_MASK_W-1:1]};
+
   always_comb begin
-    use_mask = {value_q.io_en, value_q.row_en};
-    if (field_q == FLD_MASK) begin
-      use_mask[bit_q[MASK_BIT_W-1:0]] = in_bit;
-    end
+    use_mask = field_q == FLD_MASK ? mask_d : mask_q;
 
     unique case (field_q)
       FLD_MASK: later_fields = 4'b1111;
@@ -254,9 +241,6 @@ module cm_fuse_dec
       stop_q      <= 1'b0;
       records_q   <= 1'b0;
       field_q     <= FLD_HEADER;
-      bit_q       <= '0;
-      left_q      <= '0;
-      crc_q       <= CRC_INIT;
       err_q       <= 1'b0;
       done_q      <= 1'b0;
       rec_valid_q <= 1'b0;
@@ -264,17 +248,7 @@ module cm_fuse_dec
       done_q      <= 1'b0;
       rec_valid_q <= 1'b0;
 
-      if (take) begin
-        left_q <= left_q - LEN_W'(1'b1);
-        bit_q  <= bit_q + FIELD_BIT_W'(1'b1);
-      end
-
-      if (crc_take) begin
-        crc_q <= {crc_q[CRC_W-2:0], 1'b0} ^ ((in_bit ^ crc_q[CRC_W-1]) ? CRC_POLY : '0);
-      end
-
       if (field_end) begin
-        bit_q <= '0;
         unique case (field_q)
           FLD_HEADER: field_q <= FLD_REST;
           FLD_ID:     field_q <= FLD_MASK;
@@ -302,42 +276,215 @@ module cm_fuse_dec
         stop_q    <= 1'b0;
         records_q <= records_i;
         field_q   <= records_i ? FLD_ID : FLD_HEADER;
-        bit_q     <= '0;
-        left_q    <= left_start;
-        crc_q     <= CRC_INIT;
         err_q     <= 1'b0;
       end
     end
   end
 
-  // Record value, cleared at each record's first bit and filled one field
-  // bit per cycle at the memory's widths
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // ===========================================================================
+  // Gated registers
+  // ===========================================================================
+  // A pass start shares the gates of the cursors and the CRC; the decoder is
+  // idle then, so the start never meets a step.
+  logic word_clk;
+  logic next_clk;
+  logic fetch_clk;
+  logic cursor_clk;
+  logic crc_clk;
+  logic id_clk;
+  logic mask_clk;
+  logic [1:0] row_clk;
+  logic [1:0] io_clk;
+
+  cm_clk_gate u_word_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (word_load || word_used),
+      .test_en_i(test_en_i),
+      .clk_o    (word_clk)
+  );
+
+  cm_clk_gate u_next_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (next_load),
+      .test_en_i(test_en_i),
+      .clk_o    (next_clk)
+  );
+
+  cm_clk_gate u_fetch_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (rd_take || start_i),
+      .test_en_i(test_en_i),
+      .clk_o    (fetch_clk)
+  );
+
+  cm_clk_gate u_cursor_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (take || start_i),
+      .test_en_i(test_en_i),
+      .clk_o    (cursor_clk)
+  );
+
+  cm_clk_gate u_crc_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (crc_take || start_i),
+      .test_en_i(test_en_i),
+      .clk_o    (crc_clk)
+  );
+
+  // Word buffer
+  always_ff @(posedge word_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      id_q    <= '0;
-      value_q <= '0;
-    end else if (take) begin
-      unique case (field_q)
-        FLD_ID: begin
-          id_q <= {in_bit, id_q[MEM_ID_W-1:1]};
-          if (bit_q == '0) begin
-            value_q <= '0;
-          end
-        end
-        FLD_MASK: begin
-          if (bit_q[1]) begin
-            value_q.io_en[bit_q[0]] <= in_bit;
-          end else begin
-            value_q.row_en[bit_q[0]] <= in_bit;
-          end
-        end
-        FLD_ROW0: value_q.row[0][bit_q] <= in_bit;
-        FLD_ROW1: value_q.row[1][bit_q] <= in_bit;
-        FLD_IO0: value_q.io_pos[0][bit_q[IO_BIT_W-1:0]] <= in_bit;
-        FLD_IO1: value_q.io_pos[1][bit_q[IO_BIT_W-1:0]] <= in_bit;
-        FLD_HEADER, FLD_REST: ;
-      endcase
+      word_q <= '0;
+    end else begin
+      word_q <= word_load ? rd_data_i : next_q;
     end
+  end
+
+  always_ff @(posedge next_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q <= '0;
+    end else begin
+      next_q <= rd_data_i;
+    end
+  end
+
+  // Read address and words left to read
+  always_ff @(posedge fetch_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_word_q <= '0;
+      fetch_q   <= '0;
+    end else if (start_i) begin
+      rd_word_q <= word_start;
+      fetch_q   <= fetch_start;
+    end else begin
+      rd_word_q <= rd_word_q + WORD_AW'(1'b1);
+      fetch_q   <= fetch_q - FETCH_W'(1'b1);
+    end
+  end
+
+  // Bit cursors
+  always_ff @(posedge cursor_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '0;
+      bit_q   <= '0;
+      left_q  <= '0;
+    end else if (start_i) begin
+      index_q <= pos_i[WORD_BIT_W-1:0];
+      bit_q   <= '0;
+      left_q  <= left_start;
+    end else begin
+      index_q <= index_q + WORD_BIT_W'(1'b1);
+      bit_q   <= field_end ? '0 : bit_q + FIELD_BIT_W'(1'b1);
+      left_q  <= left_q - LEN_W'(1'b1);
+    end
+  end
+
+  always_ff @(posedge crc_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_q <= CRC_INIT;
+    end else if (start_i) begin
+      crc_q <= CRC_INIT;
+    end else begin
+      crc_q <= {crc_q[CRC_W-2:0], 1'b0} ^ ((in_bit ^ crc_q[CRC_W-1]) ? CRC_POLY : '0);
+    end
+  end
+
+  // ===========================================================================
+  // Record value
+  // ===========================================================================
+  // ID and mask shift in from the top. A field bit clears the bits above it,
+  // so each field ends cleared above the memory's width, and the first ID bit
+  // clears every field, which leaves the fields of an empty mask at zero.
+  logic                    clear;
+  logic                    field_bit;
+  logic [REPAIR_ROW_W-1:0] at_bit;
+  logic [REPAIR_ROW_W-1:0] past_bit;
+  logic [REPAIR_ROW_W-1:0] bit_value;
+
+  assign clear     = field_q == FLD_ID && bit_q == '0;
+  assign field_bit = in_bit && field_q != FLD_ID;
+
+  for (genvar b = 0; b < REPAIR_ROW_W; b++) begin : g_bit
+    assign at_bit[b]    = bit_q == FIELD_BIT_W'(unsigned'(b));
+    assign past_bit[b]  = bit_q > FIELD_BIT_W'(unsigned'(b));
+    assign bit_value[b] = at_bit[b] && field_bit;
+  end
+
+  cm_clk_gate u_id_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (take && field_q == FLD_ID),
+      .test_en_i(test_en_i),
+      .clk_o    (id_clk)
+  );
+
+  cm_clk_gate u_mask_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (take && field_q == FLD_MASK),
+      .test_en_i(test_en_i),
+      .clk_o    (mask_clk)
+  );
+
+  always_ff @(posedge id_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_q <= '0;
+    end else begin
+      id_q <= {in_bit, id_q[MEM_ID_W-1:1]};
+    end
+  end
+
+  always_ff @(posedge mask_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '0;
+    end else begin
+      mask_q <= mask_d;
+    end
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_field
+    logic [REPAIR_ROW_W-1:0] field_row_q;
+    logic [ REPAIR_IO_W-1:0] field_io_q;
+
+    cm_clk_gate u_row_clk_gate (
+        .clk_i    (clk_i),
+        .en_i     (take && (clear || field_q == (i == 0 ? FLD_ROW0 : FLD_ROW1))),
+        .test_en_i(test_en_i),
+        .clk_o    (row_clk[i])
+    );
+
+    cm_clk_gate u_io_clk_gate (
+        .clk_i    (clk_i),
+        .en_i     (take && (clear || field_q == (i == 0 ? FLD_IO0 : FLD_IO1))),
+        .test_en_i(test_en_i),
+        .clk_o    (io_clk[i])
+    );
+
+    always_ff @(posedge row_clk[i] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        field_row_q <= '0;
+      end else begin
+        field_row_q <= (field_row_q & past_bit) | (bit_value & ~past_bit);
+      end
+    end
+
+    always_ff @(posedge io_clk[i] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        field_io_q <= '0;
+      end else begin
+        field_io_q <= (field_io_q & past_bit[REPAIR_IO_W-1:0])
+                    | (bit_value[REPAIR_IO_W-1:0] & ~past_bit[REPAIR_IO_W-1:0]);
+      end
+    end
+
+    assign row_q[i] = field_row_q;
+    assign io_q[i]  = field_io_q;
+  end
+
+  always_comb begin
+    rec_value_o        = '0;
+    rec_value_o.row_en = mask_q[USE_ROW1:USE_ROW0];
+    rec_value_o.io_en  = mask_q[USE_IO1:USE_IO0];
+    rec_value_o.row    = row_q;
+    rec_value_o.io_pos = io_q;
   end
 
   assign done_o       = done_q;
@@ -345,7 +492,6 @@ module cm_fuse_dec
   assign format_err_o = err_q;
   assign rec_valid_o  = rec_valid_q;
   assign rec_mem_o    = id_q;
-  assign rec_value_o  = value_q;
 
   // ===========================================================================
   // Assertions

@@ -423,6 +423,7 @@ module cm_fuse_top
   ) u_dec (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
+      .test_en_i   (test_en_i),
       .start_i     (dec_start),
       .records_i   (dec_records),
       .pos_i       (dec_pos),
