@@ -87,10 +87,9 @@ module cm_fuse_enc
   logic                     loaded_d;
   logic                     len_done_q;
   logic                     len_done_d;
-  logic   [   MEM_ID_W-1:0] id_q;
-  logic   [   MEM_ID_W-1:0] id_d;
 
   // Registers behind clock gates
+  logic   [   MEM_ID_W-1:0] id_q;
   cm_repair_t               value_q;
   logic   [   NUM_MEMS-1:0] session_q;
   logic   [      LEN_W-1:0] len_q;
@@ -201,7 +200,9 @@ module cm_fuse_enc
   logic                   image_take;
 
   assign img_req_o = busy_q && (field_q == FLD_ID || field_q == FLD_MASK) && !loaded_q;
-  assign img_mem_o = id_q;
+  // The image's read port takes this ID whenever no other unit reads, so it
+  // rests at zero while the encoder is idle.
+  assign img_mem_o = busy_q ? id_q : '0;
   assign image_take = img_req_o && img_gnt_i;
 
   assign bit_valid_o = busy_q && bits_q && (record_field || field_q == FLD_CRC)
@@ -235,7 +236,6 @@ module cm_fuse_enc
     bits_d     = bits_q;
     field_d    = field_q;
     bit_d      = bit_q;
-    id_d       = id_q;
     loaded_d   = loaded_q || image_take;
     len_done_d = 1'b0;
 
@@ -268,7 +268,6 @@ module cm_fuse_enc
       bit_d = '0;
       if (next_found) begin
         field_d  = FLD_ID;
-        id_d     = next_id;
         loaded_d = 1'b0;
       end else begin
         field_d = bits_q ? FLD_CRC : FLD_MARKER;
@@ -295,7 +294,6 @@ module cm_fuse_enc
       bits_q     <= 1'b0;
       field_q    <= FLD_SEEK;
       bit_q      <= '0;
-      id_q       <= '0;
       loaded_q   <= 1'b0;
       len_done_q <= 1'b0;
     end else begin
@@ -303,7 +301,6 @@ module cm_fuse_enc
       bits_q     <= bits_d;
       field_q    <= field_d;
       bit_q      <= bit_d;
-      id_q       <= id_d;
       loaded_q   <= loaded_d;
       len_done_q <= len_done_d;
     end
@@ -313,9 +310,7 @@ module cm_fuse_enc
   // Gated registers
   // ===========================================================================
   // The pass start shares each gate with the register's own update, and the
-  // start never meets an update since both passes start idle. The ID stays on
-  // the free clock because it addresses the image's read port while the
-  // encoder is idle.
+  // start never meets an update since both passes start idle.
   logic value_clk;
   logic session_clk;
   logic crc_clk;
@@ -408,13 +403,15 @@ module cm_fuse_enc
     end
   end
 
-  // Record count
+  // Record ID and count; the ID taken at a pass start is never read
   assign records_d = len_start_i ? '0 : records_q + RECORDS_W'(!bits_q);
 
   always_ff @(posedge record_clk or negedge rst_ni) begin
     if (!rst_ni) begin
+      id_q      <= '0;
       records_q <= '0;
     end else begin
+      id_q      <= next_id;
       records_q <= records_d;
     end
   end
