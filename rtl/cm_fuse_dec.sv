@@ -71,12 +71,9 @@ module cm_fuse_dec
   // Pass start
   // ===========================================================================
   logic [  LEN_W-1:0] left_start;
-  logic [FETCH_W-1:0] fetch_start;
   logic [WORD_AW-1:0] word_start;
 
   assign left_start = records_i ? len_i - LEN_W'(MIN_DATA_LEN) : len_i;
-  assign fetch_start = left_start == '0 ? '0 : FETCH_W'(((LEN_W + 1)'(left_start)
-                     + (LEN_W + 1)'(pos_i[WORD_BIT_W-1:0]) + (LEN_W + 1)'(WORD_W - 1)) >> WORD_BIT_W);
   assign word_start = pos_i[BIT_AW-1:WORD_BIT_W] + (records_i ? WORD_AW'(HEADER_WORDS) : '0);
 
   // ===========================================================================
@@ -93,17 +90,22 @@ module cm_fuse_dec
   logic                  pending_q;
   logic                  hold_q;
   logic [   WORD_AW-1:0] rd_word_q;
-  logic [   FETCH_W-1:0] fetch_q;
   logic [WORD_BIT_W-1:0] index_q;
+  logic [     LEN_W-1:0] left_q;
   logic                  take;
   logic                  word_used;
   logic                  word_load;
   logic                  next_load;
   logic                  in_bit;
   logic                  rd_take;
+  logic                  short;
 
-  // A read asked for before the pass stopped is still given to the sequencer
-  assign rd_valid_o = busy_q && !pending_q && !next_valid_q && fetch_q != '0 && (!stop_q || hold_q);
+  // The pass reads while the bits left run past the buffered word, which
+  // consumption does not change. A read asked for before the pass stopped is
+  // still given to the sequencer.
+  assign short = word_valid_q ? (LEN_W + 1)'(left_q) + (LEN_W + 1)'(index_q) > (LEN_W + 1)'(WORD_W)
+                              : left_q != '0;
+  assign rd_valid_o = busy_q && !pending_q && !next_valid_q && short && (!stop_q || hold_q);
   assign rd_word_o = rd_word_q;
   assign rd_take = rd_valid_o && rd_ready_i;
   assign in_bit = word_q[index_q];
@@ -203,7 +205,6 @@ module cm_fuse_dec
   // ===========================================================================
   // Field sequencer
   // ===========================================================================
-  logic [LEN_W-1:0] left_q;
   logic [CRC_W-1:0] crc_q;
   logic             err_q;
   logic             done_q;
@@ -348,17 +349,14 @@ module cm_fuse_dec
     end
   end
 
-  // Read address and words left to read
+  // Read address
   always_ff @(posedge fetch_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_word_q <= '0;
-      fetch_q   <= '0;
     end else if (start_i) begin
       rd_word_q <= word_start;
-      fetch_q   <= fetch_start;
     end else begin
       rd_word_q <= rd_word_q + WORD_AW'(1'b1);
-      fetch_q   <= fetch_q - FETCH_W'(1'b1);
     end
   end
 
@@ -497,21 +495,29 @@ module cm_fuse_dec
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Word range of the running pass, for checks only
-  logic [BIT_AW:0] first_bit_q;
-  logic [BIT_AW:0] end_bit_q;
-  logic [BIT_AW:0] read_bit;
+  // Word range of the running pass and the words it must read, for checks only
+  logic [ BIT_AW:0] first_bit_q;
+  logic [ BIT_AW:0] end_bit_q;
+  logic [ BIT_AW:0] read_bit;
+  logic [FETCH_W-1:0] fetch_start;
+  logic [FETCH_W-1:0] fetch_q;
 
   assign read_bit = {1'b0, rd_word_o, WORD_BIT_W'(0)};
+  assign fetch_start = left_start == '0 ? '0 : FETCH_W'(((LEN_W + 1)'(left_start)
+                     + (LEN_W + 1)'(pos_i[WORD_BIT_W-1:0]) + (LEN_W + 1)'(WORD_W - 1)) >> WORD_BIT_W);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_bit_q <= '0;
       end_bit_q   <= '0;
+      fetch_q     <= '0;
     end else if (start_i) begin
       first_bit_q <= (BIT_AW + 1)'(pos_i) + (records_i ? (BIT_AW + 1)'(HEADER_W) : '0);
       end_bit_q   <= (BIT_AW + 1)'(pos_i) + (BIT_AW + 1)'(len_i)
                    - (records_i ? (BIT_AW + 1)'(CRC_W) : '0);
+      fetch_q     <= fetch_start;
+    end else if (rd_take) begin
+      fetch_q <= fetch_q - FETCH_W'(1'b1);
     end
   end
 
@@ -529,6 +535,7 @@ module cm_fuse_dec
   `CM_ASSERT(a_buffer_order, next_valid_q |-> word_valid_q, clk_i, rst_ni)
   `CM_ASSERT(a_idle_quiet, !busy_q |-> !rd_valid_o && !pending_q, clk_i, rst_ni)
   `CM_ASSERT(a_all_read, done_o && !format_err_o |-> fetch_q == '0, clk_i, rst_ni)
+  `CM_ASSERT(a_read_count, rd_valid_o |-> fetch_q != '0, clk_i, rst_ni)
   `CM_ASSERT(a_crc_pass_fields, busy_q && !records_q |-> field_q inside {FLD_HEADER, FLD_REST},
              clk_i, rst_ni)
   `CM_ASSERT(a_record_pass_fields,
