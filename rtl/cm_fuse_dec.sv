@@ -147,19 +147,19 @@ module cm_fuse_dec
   // ===========================================================================
   // Record fields
   // ===========================================================================
-  logic                                       records_q;
-  field_e                                     field_q;
-  logic         [          FIELD_BIT_W-1:0] bit_q;
-  logic         [             MEM_ID_W-1:0] id_q;
-  logic         [           REC_MASK_W-1:0] mask_q;
-  logic         [1:0][    REPAIR_ROW_W-1:0] row_q;
-  logic         [1:0][     REPAIR_IO_W-1:0] io_q;
-  cm_fuse_cfg_t                             cfg;
-  logic         [          FIELD_BIT_W-1:0] last_bit;
-  logic         [           REC_MASK_W-1:0] mask_d;
-  logic         [           REC_MASK_W-1:0] use_mask;
-  logic         [           REC_MASK_W-1:0] later_fields;
-  field_e                                   next_field;
+  logic                                             records_q;
+  field_e                                           field_q;
+  logic         [FIELD_BIT_W-1:0]                   bit_q;
+  logic         [   MEM_ID_W-1:0]                   id_q;
+  logic         [ REC_MASK_W-1:0]                   mask_q;
+  logic         [            1:0][REPAIR_ROW_W-1:0] row_q;
+  logic         [            1:0][ REPAIR_IO_W-1:0] io_q;
+  cm_fuse_cfg_t                                     cfg;
+  logic         [FIELD_BIT_W-1:0]                   last_bit;
+  logic         [ REC_MASK_W-1:0]                   mask_d;
+  logic         [ REC_MASK_W-1:0]                   use_mask;
+  logic         [ REC_MASK_W-1:0]                   later_fields;
+  field_e                                           next_field;
 
   assign cfg = FUSE_TABLE[id_q];
 
@@ -496,9 +496,9 @@ module cm_fuse_dec
   // ===========================================================================
 `ifndef SYNTHESIS
   // Word range of the running pass and the words it must read, for checks only
-  logic [ BIT_AW:0] first_bit_q;
-  logic [ BIT_AW:0] end_bit_q;
-  logic [ BIT_AW:0] read_bit;
+  logic [BIT_AW:0] first_bit_q;
+  logic [BIT_AW:0] end_bit_q;
+  logic [BIT_AW:0] read_bit;
   logic [FETCH_W-1:0] fetch_start;
   logic [FETCH_W-1:0] fetch_q;
 
@@ -515,7 +515,7 @@ module cm_fuse_dec
       first_bit_q <= (BIT_AW + 1)'(pos_i) + (records_i ? (BIT_AW + 1)'(HEADER_W) : '0);
       end_bit_q   <= (BIT_AW + 1)'(pos_i) + (BIT_AW + 1)'(len_i)
                    - (records_i ? (BIT_AW + 1)'(CRC_W) : '0);
-      fetch_q     <= fetch_start;
+      fetch_q <= fetch_start;
     end else if (rd_take) begin
       fetch_q <= fetch_q - FETCH_W'(1'b1);
     end

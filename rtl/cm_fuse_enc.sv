@@ -53,8 +53,9 @@ module cm_fuse_enc
 
   `CM_STATIC_ASSERT(s_field_bits, (1 << FIELD_BIT_W) >= CRC_W && (1 << FIELD_BIT_W) >= REPAIR_ROW_W)
   `CM_STATIC_ASSERT(s_length_bits, SESSION_LEN_W > LEN_W)
-  `CM_STATIC_ASSERT(s_length_max, NUM_MEMS * (REC_HEAD_W + 2 * (REPAIR_ROW_W + REPAIR_IO_W))
-                    + MIN_DATA_LEN <= MAX_LEN)
+  `CM_STATIC_ASSERT(
+      s_length_max,
+      NUM_MEMS * (REC_HEAD_W + 2 * (REPAIR_ROW_W + REPAIR_IO_W)) + MIN_DATA_LEN <= MAX_LEN)
 
   // The length pass walks the records one field per cycle and then runs the
   // header's marker and length through the CRC, so the bit pass starts with
@@ -75,29 +76,29 @@ module cm_fuse_enc
   // ===========================================================================
   // State
   // ===========================================================================
-  logic                     busy_q;
-  logic                     busy_d;
-  logic                     bits_q;
-  logic                     bits_d;
-  field_e                   field_q;
-  field_e                   field_d;
-  logic   [FIELD_BIT_W-1:0] bit_q;
-  logic   [FIELD_BIT_W-1:0] bit_d;
-  logic                     loaded_q;
-  logic                     loaded_d;
-  logic                     len_done_q;
-  logic                     len_done_d;
+  logic                           busy_q;
+  logic                           busy_d;
+  logic                           bits_q;
+  logic                           bits_d;
+  field_e                         field_q;
+  field_e                         field_d;
+  logic         [FIELD_BIT_W-1:0] bit_q;
+  logic         [FIELD_BIT_W-1:0] bit_d;
+  logic                           loaded_q;
+  logic                           loaded_d;
+  logic                           len_done_q;
+  logic                           len_done_d;
 
   // Registers behind clock gates
-  logic   [   MEM_ID_W-1:0] id_q;
-  cm_repair_t               value_q;
-  logic   [   NUM_MEMS-1:0] session_q;
-  logic   [      LEN_W-1:0] len_q;
-  logic   [      LEN_W-1:0] len_d;
-  logic   [  RECORDS_W-1:0] records_q;
-  logic   [  RECORDS_W-1:0] records_d;
-  logic   [      CRC_W-1:0] crc_q;
-  logic   [      CRC_W-1:0] crc_d;
+  logic         [   MEM_ID_W-1:0] id_q;
+  cm_repair_t                     value_q;
+  logic         [   NUM_MEMS-1:0] session_q;
+  logic         [      LEN_W-1:0] len_q;
+  logic         [      LEN_W-1:0] len_d;
+  logic         [  RECORDS_W-1:0] records_q;
+  logic         [  RECORDS_W-1:0] records_d;
+  logic         [      CRC_W-1:0] crc_q;
+  logic         [      CRC_W-1:0] crc_d;
 
   // ===========================================================================
   // Record fields
@@ -188,16 +189,16 @@ module cm_fuse_enc
   // ===========================================================================
   // Field sequencer
   // ===========================================================================
-  logic                   step;
-  logic [    WIDTH_W-1:0] next_bit;
-  logic                   field_end;
-  logic                   record_end;
-  logic                   enter_record;
-  logic                   next_record;
-  logic                   crc_step;
-  logic                   len_step;
-  logic                   crc_in;
-  logic                   image_take;
+  logic               step;
+  logic [WIDTH_W-1:0] next_bit;
+  logic               field_end;
+  logic               record_end;
+  logic               enter_record;
+  logic               next_record;
+  logic               crc_step;
+  logic               len_step;
+  logic               crc_in;
+  logic               image_take;
 
   assign img_req_o = busy_q && (field_q == FLD_ID || field_q == FLD_MASK) && !loaded_q;
   // The image's read port takes this ID whenever no other unit reads, so it
@@ -458,8 +459,7 @@ module cm_fuse_enc
   `CM_ASSERT_HANDSHAKE(a_bit, bit_valid_o, bit_ready_i, {bit_o, bit_last_o}, clk_i, rst_ni)
   `CM_ASSERT_HANDSHAKE(a_img, img_req_o, img_gnt_i, img_mem_o, clk_i, rst_ni)
   `CM_ASSERT(a_len_start_idle, len_start_i |-> !busy_q && !bits_start_i, clk_i, rst_ni)
-  `CM_ASSERT(a_bits_after_length,
-             bits_start_i |-> !busy_q && armed_q && len_q != '0, clk_i, rst_ni)
+  `CM_ASSERT(a_bits_after_length, bits_start_i |-> !busy_q && armed_q && len_q != '0, clk_i, rst_ni)
   `CM_ASSERT(a_dirty_present, len_start_i |-> (dirty_i & ~present_mask) == '0, clk_i, rst_ni)
   `CM_ASSERT(a_value_canonical, image_take |-> img_value_i == canonical(img_value_i, cfg), clk_i,
              rst_ni)
