@@ -285,7 +285,7 @@ module cm_fuse_dec
   // ===========================================================================
   // Gated registers
   // ===========================================================================
-  // A pass start shares the gates of the cursors and the CRC; the decoder is
+  // A pass start shares the gates of the cursors and the CRC. The decoder is
   // idle then, so the start never meets a step.
   logic word_clk;
   logic next_clk;

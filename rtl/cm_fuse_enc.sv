@@ -404,7 +404,7 @@ module cm_fuse_enc
     end
   end
 
-  // Record ID and count; the ID taken at a pass start is never read
+  // Record ID and count, the ID taken at a pass start is never read
   assign records_d = len_start_i ? '0 : records_q + RECORDS_W'(!bits_q);
 
   always_ff @(posedge record_clk or negedge rst_ni) begin
