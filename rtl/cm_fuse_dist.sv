@@ -66,15 +66,17 @@ module cm_fuse_dist
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rep_mem_q    <= '0;
-      rep_repair_q <= '0;
-    end else if (rd_gnt_i) begin
-      rep_mem_q    <= rd_mem_o;
-      rep_repair_q <= rd_value_i;
-    end
-  end
+  // Payload, loaded in the grant cycle, and in reset for a simulator that
+  // sees no falling reset edge
+  cm_gated_reg #(
+      .WIDTH(REPAIR_W + MEM_ID_W)
+  ) u_payload (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (rd_gnt_i || !rst_ni),
+      .d_i   ({rd_mem_o, rd_value_i}),
+      .q_o   ({rep_mem_q, rep_repair_q})
+  );
 
   assign held_o       = rep_valid_q;
   assign rep_valid_o  = rep_valid_q;
