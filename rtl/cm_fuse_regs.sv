@@ -87,6 +87,7 @@ module cm_fuse_regs
 
   // Field widths
   localparam int unsigned BYTE_W = 8;
+  localparam int unsigned LANES = APB_DW / BYTE_W;
   localparam int unsigned CMD_W = 5;
   localparam int unsigned IRQ_W = 4;
   localparam int unsigned CNT_W = 8;
@@ -188,21 +189,22 @@ module cm_fuse_regs
   // A start in flight counts as busy until the controller shows its sequence.
   // The flag resets high because the power-up load starts in the first cycle
   // after reset, before SEQ shows it.
-  logic              start_q;
-  logic              busy;
-  logic [ CMD_W-1:0] cmd_bits;
-  logic              cmd_start;
-  logic              cmd_multi;
-  logic              cmd_busy;
-  logic              access_error;
-  logic              busy_set;
-  logic              write_ok;
-  logic [APB_DW-1:0] write_mask;
+  logic             start_q;
+  logic             busy;
+  logic [CMD_W-1:0] cmd_bits;
+  logic             cmd_start;
+  logic             cmd_multi;
+  logic             cmd_busy;
+  logic             access_error;
+  logic             busy_set;
+  logic             write_ok;
+  logic [ERR_W-1:0] write_mask;
 
   assign busy = (status_i.seq != SEQ_IDLE) || start_q;
 
-  for (genvar b = 0; b < APB_DW / BYTE_W; b++) begin : g_write_mask
-    assign write_mask[BYTE_W*b+:BYTE_W] = {BYTE_W{pstrb_i[b]}};
+  // Byte lanes of the bits that a write sets or clears
+  for (genvar i = 0; i < ERR_W; i++) begin : g_write_mask
+    assign write_mask[i] = pstrb_i[i/BYTE_W];
   end
 
   assign cmd_bits = pwdata_i[CMD_W-1:0] & write_mask[CMD_W-1:0];
@@ -228,14 +230,27 @@ module cm_fuse_regs
   // ===========================================================================
   // Image window
   // ===========================================================================
+  // Rarely written registers load through a clock gate per byte lane. The
+  // gates also open in reset, because a simulator that sees the reset low
+  // from the start, without a falling edge, loads the reset value only at a
+  // clock edge.
+  logic                 in_reset;
+  logic [    LANES-1:0] lane_write;
   logic [STAGING_W-1:0] staging_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      staging_q <= '0;
-    end else if (write_ok && hit_image && !image_hi) begin
-      staging_q <= (staging_q & ~write_mask) | (pwdata_i & write_mask);
-    end
+  assign in_reset   = !rst_ni;
+  assign lane_write = write_ok ? pstrb_i : '0;
+
+  for (genvar b = 0; b < STAGING_W / BYTE_W; b++) begin : g_staging
+    cm_gated_reg #(
+        .WIDTH(BYTE_W)
+    ) u_lane (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (in_reset || (lane_write[b] && hit_image && !image_hi)),
+        .d_i   (pwdata_i[BYTE_W*b+:BYTE_W]),
+        .q_o   (staging_q[BYTE_W*b+:BYTE_W])
+    );
   end
 
   assign img_req_o   = access && image_port;
@@ -280,45 +295,96 @@ module cm_fuse_regs
   // ===========================================================================
   // Timing and raw address registers
   // ===========================================================================
+  localparam logic [T_READ_W-1:0] T_READ_INIT = T_READ_W'(T_READ_RESET);
+  localparam logic [T_PGM_W-1:0] T_PULSE_INIT = T_PGM_W'(T_PULSE_RESET);
+  localparam logic [T_PGM_W-1:0] T_SETUP_INIT = T_PGM_W'(T_SETUP_RESET);
+  localparam logic [T_PGM_W-1:0] T_HOLD_INIT = T_PGM_W'(T_HOLD_RESET);
+  localparam logic [LIMIT_W-1:0] T_LIMIT_INIT = LIMIT_W'(PULSE_LIMIT_RESET);
+  localparam int unsigned HOLD_LANE = T_PGM_HOLD / BYTE_W;
+  localparam int unsigned MARGIN_LANE = RAW_MARGIN / BYTE_W;
+
   logic [  T_READ_W-1:0] t_read_q;
   logic [   T_PGM_W-1:0] t_pulse_q;
   logic [   T_PGM_W-1:0] t_setup_q;
   logic [   T_PGM_W-1:0] t_hold_q;
   logic [   LIMIT_W-1:0] t_limit_q;
   logic [RAW_ADDR_W-1:0] raw_addr_q;
-  logic [    APB_DW-1:0] write_data;
 
-  assign write_data = pwdata_i & write_mask;
+  // Read strobe and pulse limit
+  cm_gated_reg #(
+      .WIDTH      (T_READ_W),
+      .RESET_VALUE(T_READ_INIT)
+  ) u_t_read (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (in_reset || (lane_write[0] && (word_addr == OFS_T_READ))),
+      .d_i   (pwdata_i[T_READ_W-1:0]),
+      .q_o   (t_read_q)
+  );
+
+  cm_gated_reg #(
+      .WIDTH      (LIMIT_W),
+      .RESET_VALUE(T_LIMIT_INIT)
+  ) u_t_limit (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (in_reset || (lane_write[0] && (word_addr == OFS_T_LIMIT))),
+      .d_i   (pwdata_i[LIMIT_W-1:0]),
+      .q_o   (t_limit_q)
+  );
+
+  // Pulse, setup and hold
+  for (genvar b = 0; b < T_PGM_W / BYTE_W; b++) begin : g_t_pgm
+    cm_gated_reg #(
+        .WIDTH      (BYTE_W),
+        .RESET_VALUE(T_PULSE_INIT[BYTE_W*b+:BYTE_W])
+    ) u_pulse (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (in_reset || (lane_write[b] && (word_addr == OFS_T_PULSE))),
+        .d_i   (pwdata_i[BYTE_W*b+:BYTE_W]),
+        .q_o   (t_pulse_q[BYTE_W*b+:BYTE_W])
+    );
+
+    cm_gated_reg #(
+        .WIDTH      (BYTE_W),
+        .RESET_VALUE(T_SETUP_INIT[BYTE_W*b+:BYTE_W])
+    ) u_setup (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (in_reset || (lane_write[b] && (word_addr == OFS_T_PGM))),
+        .d_i   (pwdata_i[BYTE_W*b+:BYTE_W]),
+        .q_o   (t_setup_q[BYTE_W*b+:BYTE_W])
+    );
+
+    cm_gated_reg #(
+        .WIDTH      (BYTE_W),
+        .RESET_VALUE(T_HOLD_INIT[BYTE_W*b+:BYTE_W])
+    ) u_hold (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (in_reset || (lane_write[HOLD_LANE+b] && (word_addr == OFS_T_PGM))),
+        .d_i   (pwdata_i[T_PGM_HOLD+BYTE_W*b+:BYTE_W]),
+        .q_o   (t_hold_q[BYTE_W*b+:BYTE_W])
+    );
+  end
+
+  // Raw word address and margin select
+  cm_gated_reg #(
+      .WIDTH(RAW_MARGIN)
+  ) u_raw_word (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (in_reset || (lane_write[0] && (word_addr == OFS_RAW_ADDR))),
+      .d_i   (pwdata_i[RAW_MARGIN-1:0]),
+      .q_o   (raw_addr_q[RAW_MARGIN-1:0])
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      t_read_q   <= T_READ_W'(T_READ_RESET);
-      t_pulse_q  <= T_PGM_W'(T_PULSE_RESET);
-      t_setup_q  <= T_PGM_W'(T_SETUP_RESET);
-      t_hold_q   <= T_PGM_W'(T_HOLD_RESET);
-      t_limit_q  <= LIMIT_W'(PULSE_LIMIT_RESET);
-      raw_addr_q <= '0;
-    end else if (write_ok) begin
-      case (word_addr)
-        OFS_T_READ: begin
-          t_read_q <= (t_read_q & ~write_mask[T_READ_W-1:0]) | write_data[T_READ_W-1:0];
-        end
-        OFS_T_PULSE: begin
-          t_pulse_q <= (t_pulse_q & ~write_mask[T_PGM_W-1:0]) | write_data[T_PGM_W-1:0];
-        end
-        OFS_T_PGM: begin
-          t_setup_q <= (t_setup_q & ~write_mask[T_PGM_W-1:0]) | write_data[T_PGM_W-1:0];
-          t_hold_q <= (t_hold_q & ~write_mask[T_PGM_HOLD+:T_PGM_W])
-                    | write_data[T_PGM_HOLD+:T_PGM_W];
-        end
-        OFS_T_LIMIT: begin
-          t_limit_q <= (t_limit_q & ~write_mask[LIMIT_W-1:0]) | write_data[LIMIT_W-1:0];
-        end
-        OFS_RAW_ADDR: begin
-          raw_addr_q <= (raw_addr_q & ~write_mask[RAW_ADDR_W-1:0]) | write_data[RAW_ADDR_W-1:0];
-        end
-        default: ;
-      endcase
+      raw_addr_q[RAW_MARGIN] <= 1'b0;
+    end else if (lane_write[MARGIN_LANE] && (word_addr == OFS_RAW_ADDR)) begin
+      raw_addr_q[RAW_MARGIN] <= pwdata_i[RAW_MARGIN];
     end
   end
 
@@ -347,6 +413,9 @@ module cm_fuse_regs
   logic         [IRQ_W-1:0] irq_enable_d;
   logic         [IRQ_W-1:0] irq_enable_q;
   logic                     irq_q;
+  logic         [ERR_W-1:0] write_data;
+
+  assign write_data = pwdata_i[ERR_W-1:0] & write_mask[ERR_W-1:0];
 
   always_comb begin
     err_new           = err_set_i;
@@ -432,18 +501,23 @@ module cm_fuse_regs
   // ===========================================================================
   // Read data
   // ===========================================================================
-  logic [APB_DW-1:0] read_data;
+  logic       [APB_DW-1:0] read_data;
+  cm_repair_t              image_value;
+
+  // An entry without a repair reads as zero, since its latches were never
+  // written after power-up or still hold a value that a load cleared.
+  assign image_value = img_entry_i.valid ? img_entry_i.value : '0;
 
   always_comb begin
     read_data = '0;
     if (image_port) begin
       if (image_hi) begin
-        read_data[HI_VALUE_W-1:0] = img_entry_i.value[REPAIR_W-1:STAGING_W];
+        read_data[HI_VALUE_W-1:0] = image_value[REPAIR_W-1:STAGING_W];
         read_data[HI_VALID]       = img_entry_i.valid;
         read_data[HI_DIRTY]       = img_entry_i.dirty;
         read_data[HI_PENDING]     = img_entry_i.pending;
       end else begin
-        read_data = img_entry_i.value[STAGING_W-1:0];
+        read_data = image_value[STAGING_W-1:0];
       end
     end else if (!access_error && hit_regs) begin
       case (word_addr)
@@ -519,6 +593,9 @@ module cm_fuse_regs
   `CM_STATIC_ASSERT(s_image_words, IMAGE_LSB == IMAGE_MEM_LSB + MEM_ID_W)
   `CM_STATIC_ASSERT(s_regs_window, OFS_RAW_DATA < (1 << REGS_LSB))
   `CM_STATIC_ASSERT(s_staging_split, HI_VALUE_W <= HI_VALID)
+  `CM_STATIC_ASSERT(s_timing_lanes, (T_PGM_W % BYTE_W == 0) && (T_PGM_HOLD % BYTE_W == 0))
+  `CM_STATIC_ASSERT(s_byte_fields, (T_READ_W <= BYTE_W) && (LIMIT_W <= BYTE_W))
+  `CM_STATIC_ASSERT(s_margin_lane, RAW_MARGIN == BYTE_W)
 
   // APB master
   logic apb_live;
