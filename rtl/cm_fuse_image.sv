@@ -177,9 +177,10 @@ module cm_fuse_image
   // Entry flags
   // ===========================================================================
   // A capture write sets pending after the distributor's take is applied, so
-  // it wins over a take of the same entry in the same cycle.
+  // it wins over a take of the same entry in the same cycle. Captures and
+  // records never write in the same cycle, so both share the write decode.
+  logic [NUM_MEMS-1:0] write_set;
   logic [NUM_MEMS-1:0] cap_set;
-  logic [NUM_MEMS-1:0] rec_set;
   logic [NUM_MEMS-1:0] take_clear;
   logic [NUM_MEMS-1:0] clean_clear;
   logic [NUM_MEMS-1:0] valid_d;
@@ -188,8 +189,8 @@ module cm_fuse_image
   logic [NUM_MEMS-1:0] pending_d;
   logic [NUM_MEMS-1:0] pending_q;
 
-  assign cap_set     = write_q ? entry_bit(cap_mem_q) : '0;
-  assign rec_set     = rec_valid_i ? entry_bit(rec_mem_i) : '0;
+  assign write_set   = rf_we ? entry_bit(rf_waddr) : '0;
+  assign cap_set     = write_q ? write_set : '0;
   assign take_clear  = take_i ? entry_bit(take_mem_i) : '0;
   assign clean_clear = clean_i ? clean_mask_i : '0;
 
@@ -199,8 +200,8 @@ module cm_fuse_image
       dirty_d   = '0;
       pending_d = '0;
     end else begin
-      valid_d   = valid_q | cap_set | rec_set;
-      dirty_d   = (dirty_q & ~clean_clear & ~rec_set) | cap_set;
+      valid_d   = valid_q | write_set;
+      dirty_d   = (dirty_q & ~clean_clear & ~write_set) | cap_set;
       pending_d = (pending_q & ~take_clear) | cap_set | (pend_all_i ? valid_d : '0);
     end
   end
@@ -224,13 +225,13 @@ module cm_fuse_image
   // ===========================================================================
   // Read port
   // ===========================================================================
-  // An entry without a repair reads as zero, since its latches were never
-  // written after power-up or still hold a value the load cleared.
+  // The value is raw. Only the register port reads entries that are not
+  // valid, and it shows their value as zero.
   assign rd_entry_o = '{
           pending: pending_q[rd_mem_i],
           dirty: dirty_q[rd_mem_i],
           valid: valid_q[rd_mem_i],
-          value: valid_q[rd_mem_i] ? rf_rdata : '0
+          value: rf_rdata
       };
 
   // ===========================================================================
@@ -265,6 +266,7 @@ module cm_fuse_image
   `CM_ASSERT(a_capture_pending_wins, write_q && !clear_i |=> pending_q[$past(cap_mem_q)], clk_i,
              rst_ni)
   `CM_ASSERT(a_valid_present, (valid_q & ~MEM_PRESENT) == '0, clk_i, rst_ni)
+  `CM_ASSERT(a_writes_apart, !(write_q && rec_valid_i), clk_i, rst_ni)
 
   // Outputs known
   `CM_ASSERT_KNOWN(a_ready_known, cap_ready_o, clk_i, rst_ni)
