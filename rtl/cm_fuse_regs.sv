@@ -508,6 +508,57 @@ module cm_fuse_regs
   // written after power-up or still hold a value that a load cleared.
   assign image_value = img_entry_i.valid ? img_entry_i.value : '0;
 
+  // Register words, selected by the word address within the window
+  localparam int unsigned REG_WORDS = 1 << (REGS_LSB - 2);
+
+  logic [APB_DW-1:0] reg_word[REG_WORDS];
+
+  // Only the word bits of a register offset select its word
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic int unsigned word_index(logic [APB_AW-1:0] offset);
+    return 32'(offset[REGS_LSB-1:2]);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int unsigned w = 0; w < REG_WORDS; w++) begin
+      reg_word[w] = '0;
+    end
+
+    reg_word[word_index(OFS_ID)] = BLOCK_ID;
+
+    reg_word[word_index(OFS_STATUS)][STATUS_SEQ+:$bits(cm_fuse_seq_e)] = status_i.seq;
+    reg_word[word_index(OFS_STATUS)][STATUS_LOAD_DONE] = status_i.load_done;
+    reg_word[word_index(OFS_STATUS)][STATUS_LOAD_OK] = status_i.load_ok;
+    reg_word[word_index(OFS_STATUS)][STATUS_PENDING] = status_i.pending;
+    reg_word[word_index(OFS_STATUS)][STATUS_STRAY_END] = status_i.stray_end;
+    reg_word[word_index(OFS_STATUS)][STATUS_DISCARDED] = status_i.discarded;
+    reg_word[word_index(OFS_STATUS)][STATUS_CLOSED] = status_i.closed;
+    reg_word[word_index(OFS_STATUS)][STATUS_PGM_RESULT+:$bits(cm_fuse_pgm_result_e)] =
+        status_i.pgm_result;
+    reg_word[word_index(OFS_STATUS)][STATUS_RAW_VALID] = status_i.raw_valid;
+    reg_word[word_index(OFS_STATUS)][STATUS_FORMAT_LOCK] = status_i.format_lock;
+
+    reg_word[word_index(OFS_ERROR)][ERR_W-1:0] = err_q;
+    reg_word[word_index(OFS_IRQ_STATUS)][IRQ_W-1:0] = irq_status_q;
+    reg_word[word_index(OFS_IRQ_ENABLE)][IRQ_W-1:0] = irq_enable_q;
+    reg_word[word_index(OFS_APPEND)][$bits(status_i.append_ptr)-1:0] = status_i.append_ptr;
+    reg_word[word_index(OFS_LAST_LEN)][LEN_W-1:0] = status_i.last_len;
+
+    reg_word[word_index(OFS_COUNT)][COUNT_SESSIONS+:CNT_W] = sessions_q;
+    reg_word[word_index(OFS_COUNT)][COUNT_RECORDS+:CNT_W] = records_q;
+    reg_word[word_index(OFS_COUNT)][COUNT_UNREPAIRABLE+:CNT_W] = unrepairable_q;
+    reg_word[word_index(OFS_PULSES)][WIDE_CNT_W-1:0] = pulses_q;
+    reg_word[word_index(OFS_PULSES)][PULSES_RETRIES+:WIDE_CNT_W] = retries_q;
+
+    reg_word[word_index(OFS_T_READ)][T_READ_W-1:0] = t_read_q;
+    reg_word[word_index(OFS_T_PULSE)][T_PGM_W-1:0] = t_pulse_q;
+    reg_word[word_index(OFS_T_PGM)] = {t_hold_q, t_setup_q};
+    reg_word[word_index(OFS_T_LIMIT)][LIMIT_W-1:0] = t_limit_q;
+    reg_word[word_index(OFS_RAW_ADDR)][RAW_ADDR_W-1:0] = raw_addr_q;
+    reg_word[word_index(OFS_RAW_DATA)][WORD_W-1:0] = status_i.raw_data;
+  end
+
   always_comb begin
     read_data = '0;
     if (image_port) begin
@@ -520,42 +571,7 @@ module cm_fuse_regs
         read_data = image_value[STAGING_W-1:0];
       end
     end else if (!access_error && hit_regs) begin
-      case (word_addr)
-        OFS_ID:         read_data = BLOCK_ID;
-        OFS_STATUS: begin
-          read_data[STATUS_SEQ+:$bits(cm_fuse_seq_e)]               = status_i.seq;
-          read_data[STATUS_LOAD_DONE]                               = status_i.load_done;
-          read_data[STATUS_LOAD_OK]                                 = status_i.load_ok;
-          read_data[STATUS_PENDING]                                 = status_i.pending;
-          read_data[STATUS_STRAY_END]                               = status_i.stray_end;
-          read_data[STATUS_DISCARDED]                               = status_i.discarded;
-          read_data[STATUS_CLOSED]                                  = status_i.closed;
-          read_data[STATUS_PGM_RESULT+:$bits(cm_fuse_pgm_result_e)] = status_i.pgm_result;
-          read_data[STATUS_RAW_VALID]                               = status_i.raw_valid;
-          read_data[STATUS_FORMAT_LOCK]                             = status_i.format_lock;
-        end
-        OFS_ERROR:      read_data[ERR_W-1:0] = err_q;
-        OFS_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;
-        OFS_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_q;
-        OFS_APPEND:     read_data[$bits(status_i.append_ptr)-1:0] = status_i.append_ptr;
-        OFS_LAST_LEN:   read_data[LEN_W-1:0] = status_i.last_len;
-        OFS_COUNT: begin
-          read_data[COUNT_SESSIONS+:CNT_W]     = sessions_q;
-          read_data[COUNT_RECORDS+:CNT_W]      = records_q;
-          read_data[COUNT_UNREPAIRABLE+:CNT_W] = unrepairable_q;
-        end
-        OFS_PULSES: begin
-          read_data[WIDE_CNT_W-1:0]             = pulses_q;
-          read_data[PULSES_RETRIES+:WIDE_CNT_W] = retries_q;
-        end
-        OFS_T_READ:     read_data[T_READ_W-1:0] = t_read_q;
-        OFS_T_PULSE:    read_data[T_PGM_W-1:0] = t_pulse_q;
-        OFS_T_PGM:      read_data = {t_hold_q, t_setup_q};
-        OFS_T_LIMIT:    read_data[LIMIT_W-1:0] = t_limit_q;
-        OFS_RAW_ADDR:   read_data[RAW_ADDR_W-1:0] = raw_addr_q;
-        OFS_RAW_DATA:   read_data[WORD_W-1:0] = status_i.raw_data;
-        default:        read_data = '0;
-      endcase
+      read_data = reg_word[paddr_i[REGS_LSB-1:2]];
     end
   end
 
