@@ -179,6 +179,8 @@ module cm_fuse_image
   // A capture write sets pending after the distributor's take is applied, so
   // it wins over a take of the same entry in the same cycle. Captures and
   // records never write in the same cycle, so both share the write decode.
+  // Records come only after the load's clear, with every dirty bit clear, so
+  // a record leaves dirty as it is.
   logic [NUM_MEMS-1:0] write_set;
   logic [NUM_MEMS-1:0] cap_set;
   logic [NUM_MEMS-1:0] take_clear;
@@ -201,7 +203,7 @@ module cm_fuse_image
       pending_d = '0;
     end else begin
       valid_d   = valid_q | write_set;
-      dirty_d   = (dirty_q & ~clean_clear & ~write_set) | cap_set;
+      dirty_d   = (dirty_q & ~clean_clear) | cap_set;
       pending_d = (pending_q & ~take_clear) | cap_set | (pend_all_i ? valid_d : '0);
     end
   end
@@ -267,6 +269,7 @@ module cm_fuse_image
              rst_ni)
   `CM_ASSERT(a_valid_present, (valid_q & ~MEM_PRESENT) == '0, clk_i, rst_ni)
   `CM_ASSERT(a_writes_apart, !(write_q && rec_valid_i), clk_i, rst_ni)
+  `CM_ASSERT(a_record_not_dirty, rec_valid_i |-> dirty_q == '0, clk_i, rst_ni)
 
   // Outputs known
   `CM_ASSERT_KNOWN(a_ready_known, cap_ready_o, clk_i, rst_ni)
