@@ -43,15 +43,18 @@ FUSE_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(FUSE_SEED)
 # chip   chip table, chip timing: load time and production flows
 # fast   chip table, short pulse, setup and hold
 # table  test table with absent memories and extreme widths, short timing
+# small  chip table, short timing, an array of 256 fuses
 FUSE_FAST_TIMING := -GT_PULSE_RESET=8 -GT_SETUP_RESET=4 -GT_HOLD_RESET=4
 
-FUSE_BUILDS   := chip fast table
+FUSE_BUILDS   := chip fast table small
 FUSE_PARAMS_chip  := -GTABLE_SEL=0
 FUSE_PARAMS_fast  := -GTABLE_SEL=0 $(FUSE_FAST_TIMING)
 FUSE_PARAMS_table := -GTABLE_SEL=1 $(FUSE_FAST_TIMING)
+FUSE_PARAMS_small := -GTABLE_SEL=0 -GARRAY_BITS=256 $(FUSE_FAST_TIMING)
 FUSE_DEFS_chip    := -DCM_FUSE_BUILD=0
 FUSE_DEFS_fast    := -DCM_FUSE_BUILD=1
 FUSE_DEFS_table   := -DCM_FUSE_BUILD=2
+FUSE_DEFS_small   := -DCM_FUSE_BUILD=3
 
 FUSE_BIN = $(FUSE_BUILD)/$(1)/Vcm_fuse_tb_top
 FUSE_BINS := $(foreach b,$(FUSE_BUILDS),$(call FUSE_BIN,$(b)))

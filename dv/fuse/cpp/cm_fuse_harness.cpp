@@ -87,6 +87,7 @@ const char* build_name(Build b) {
     case Build::CHIP:  return "chip";
     case Build::FAST:  return "fast";
     case Build::TABLE: return "table";
+    case Build::SMALL: return "small";
   }
   return "?";
 }
@@ -110,6 +111,8 @@ Table build_table(Build b) {
   return t;
 }
 
+int build_array(Build b) { return b == Build::SMALL ? kSmallArray : kChipArray; }
+
 std::vector<TestInfo>& test_registry() {
   static std::vector<TestInfo> r;
   return r;
@@ -129,8 +132,8 @@ Harness::Harness(Build build, const std::string& test, uint64_t seed, uint64_t c
       seed_(seed ^ fnv(test)),
       cycle_limit_(cycle_limit),
       rng_(seed ^ fnv(test) ^ 0x5eedull),
-      model_(build_table(build), kChipArray),
-      pgm_before_(kChipArray) {
+      model_(build_table(build), build_array(build)),
+      pgm_before_(build_array(build)) {
   ctx_ = std::make_unique<VerilatedContext>();
   ctx_->commandArgs(argc, argv);
   if (!ctx_->commandArgsPlusMatch("verilator+rand+reset+")[0]) ctx_->randReset(2);
@@ -142,7 +145,7 @@ Harness::Harness(Build build, const std::string& test, uint64_t seed, uint64_t c
   // Assertions are switched on once the reset has settled the random state
   ctx_->assertOn(false);
 
-  macro_ = std::make_unique<FuseMacro>(kChipArray, uint32_t(seed_));
+  macro_ = std::make_unique<FuseMacro>(build_array(build), uint32_t(seed_));
   macro_->set_timing(reset_timing());
   timing_ = reset_timing();
   model_.set_reset_timing(timing_);
@@ -1138,7 +1141,7 @@ uint64_t Harness::program_bound() const {
   const int len  = std::max(64, model_.dirty_session_len() + 64);
   const uint64_t pulse = timing_.pulse_cycles() + 2 * (timing_.read_cycles() + 2) + 8;
   return uint64_t(len) * timing_.limit() * pulse + 2 * (timing_.t_setup + timing_.t_hold) +
-         uint64_t(kChipArray / kWordW) * (timing_.read_cycles() + 2) * 4 + 4000;
+         uint64_t(model_.array_bits() / kWordW) * (timing_.read_cycles() + 2) * 4 + 4000;
 }
 
 ProgramCheck Harness::program() {

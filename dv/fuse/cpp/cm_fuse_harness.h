@@ -28,18 +28,23 @@ namespace fuse {
 // Builds
 // =============================================================================
 // chip: chip table and timing; fast: chip table, short pulse, setup and hold;
-// table: test table with absent memories, short timing
-enum class Build : unsigned { CHIP = 0, FAST = 1, TABLE = 2 };
+// table: test table with absent memories, short timing; small: chip table,
+// short timing and an array of kSmallArray fuses
+enum class Build : unsigned { CHIP = 0, FAST = 1, TABLE = 2, SMALL = 3 };
+
+constexpr int kSmallArray = 256;
 
 constexpr unsigned kChip  = 1u << 0;
 constexpr unsigned kFast  = 1u << 1;
 constexpr unsigned kTable = 1u << 2;
+constexpr unsigned kSmall = 1u << 3;
 constexpr unsigned kShort = kFast | kTable;
 constexpr unsigned kAll   = kChip | kFast | kTable;
 
 const char* build_name(Build b);
 Timing build_timing(Build b);   // reset values of the timing registers
 Table build_table(Build b);     // the table the SystemVerilog top is built with
+int build_array(Build b);       // ARRAY_BITS of the build
 
 // =============================================================================
 // Register map

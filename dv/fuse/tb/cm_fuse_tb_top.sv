@@ -6,13 +6,14 @@ module cm_fuse_tb_top
   import cm_repair_pkg::*;
   import cm_fuse_pkg::*;
 #(
-    parameter int unsigned TABLE_SEL         = 0,
-    parameter int unsigned T_READ_RESET      = 4,
-    parameter int unsigned T_PULSE_RESET     = 640,
-    parameter int unsigned T_SETUP_RESET     = 64,
-    parameter int unsigned T_HOLD_RESET      = 64,
-    parameter int unsigned PULSE_LIMIT_RESET = 3,
-    localparam int unsigned BIT_AW           = $clog2(FUSE_BITS)
+    parameter  int unsigned TABLE_SEL         = 0,
+    parameter  int unsigned ARRAY_BITS        = FUSE_BITS,
+    parameter  int unsigned T_READ_RESET      = 4,
+    parameter  int unsigned T_PULSE_RESET     = 640,
+    parameter  int unsigned T_SETUP_RESET     = 64,
+    parameter  int unsigned T_HOLD_RESET      = 64,
+    parameter  int unsigned PULSE_LIMIT_RESET = 3,
+    localparam int unsigned BIT_AW            = $clog2(FUSE_BITS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -82,11 +83,22 @@ module cm_fuse_tb_top
   assign table_o = TABLE;
 
   // ===========================================================================
+  // Fuse address
+  // ===========================================================================
+  // A smaller array has a narrower bit address, given to the harness on the
+  // full width
+  localparam int unsigned ARRAY_AW = $clog2(ARRAY_BITS);
+
+  logic [ARRAY_AW-1:0] fuse_addr;
+
+  assign fuse_addr_o = BIT_AW'(fuse_addr);
+
+  // ===========================================================================
   // Controller
   // ===========================================================================
   cm_fuse_top #(
       .FUSE_TABLE       (TABLE),
-      .ARRAY_BITS       (FUSE_BITS),
+      .ARRAY_BITS       (ARRAY_BITS),
       .T_READ_RESET     (T_READ_RESET),
       .T_PULSE_RESET    (T_PULSE_RESET),
       .T_SETUP_RESET    (T_SETUP_RESET),
@@ -119,7 +131,7 @@ module cm_fuse_tb_top
       .load_done_o     (load_done_o),
       .load_ok_o       (load_ok_o),
       .dist_req_i      (dist_req_i),
-      .fuse_addr_o     (fuse_addr_o),
+      .fuse_addr_o     (fuse_addr),
       .fuse_read_o     (fuse_read_o),
       .fuse_margin_o   (fuse_margin_o),
       .fuse_pgm_en_o   (fuse_pgm_en_o),
