@@ -444,11 +444,12 @@ reference model, written from the specification, predicts each load, each
 PROGRAM bit for bit with its pulse order, and every repair transfer through
 a set of the distributor's possible states (the predictor). At each quiet
 point a test compares the registers, the image window and the receiver's
-last values with the model (the quiet-point check). Three builds run the
+last values with the model (the quiet-point check). Four builds run the
 tests. The chip build has the chip table and timing, the fast build the chip
-table with a pulse of 8 cycles and a setup and hold of 4, and the table build
+table with a pulse of 8 cycles and a setup and hold of 4, the table build
 a test table with five absent memories, row widths from 1 to 14 bits and
-every IO width from 1 to 8, with the short timing. Runs start from random
+every IO width from 1 to 8, with the short timing, and the small build the
+chip table and the short timing with an array of 256 fuses. Runs start from random
 initial state (``+verilator+rand+reset+2``) on fixed seeds (Verilator 7,
 harness 1, system bench 7), and each test fails at its own cycle limit. The
 system bench joins the controller to the MBIST controller, its collars and
@@ -462,7 +463,8 @@ Test names carry the prefix of their bench, as listed below. Tests without
 a prefix run on the fast and table builds, except that load_empty,
 load_sessions, load_reset_during and regs_access also run on the chip build,
 capture_rate runs on the chip and fast builds, and gl_load_time,
-gl_load_time_worst and gl_program_reload run on the chip build alone.
+gl_load_time_worst and gl_program_reload run on the chip build alone. The
+tests of section 6.17 run on the builds listed there.
 Self-check items are named after their check functions
 (``check_filler_rule`` is fmodel:filler_rule). ``make test`` runs all
 benches but synthesis.
@@ -516,7 +518,8 @@ Spec. Rule or feature                          Tests
 FS5.1 Load at the release of the reset         load_empty, load_sessions, load_reset_during, harness check in each test
 FS5.1 Load on LOAD                             regs_irq, regs_timing, distribute, load_format_error
 FS5.1 LOAD clears the image, DISCARDED         capture_meets_command, regs_access
-FS5.1 Data ends where no header fits           load_stray_end (data up to bit 2,040), load_exact_fit (array full)
+FS5.1 Data ends where no header fits           load_stray_end (data up to bit 2,040), load_exact_fit (array full),
+                                               small_load_fit (15 and 8 bits left of 256)
 FS5.1 Data ends at a blank header              load_empty, load_sessions
 FS5.1 Length below 16 or past the array        load_format_error, load_exact_fit (last session one bit too long)
 FS5.1 Data session under 32 bits fails CRC     load_crc_error
@@ -524,7 +527,7 @@ FS5.1 CRC error skipped, later sessions read   load_crc_error (early session, da
 FS5.1 Marker not all ones ends the data        load_stray_end (also with programmed bits beyond), program_reset
 FS5.1 Record errors, earlier sessions kept     load_format_error (record of an absent memory on the table build, record
                                                running into the CRC field, 1 to 8 bits before it)
-FS5.1 FORMAT refuses PROGRAM until a load      load_format_error, program_refused
+FS5.1 FORMAT refuses PROGRAM until a load      load_format_error, program_refused, load_lifts_format_lock
 FS5.1 A later record replaces an earlier one   program_reload, load_sessions, sys_second_insertion, fmodel:load_cases
 FS5.1 Valid entries pending, append pointer    load_sessions (each valid entry sent once in ID order), gl_load_time,
                                                quiet-point check
@@ -537,6 +540,7 @@ FS5.2 load_ok_o after CRC or format errors     load_crc_error, load_format_error
 FS5.2 Both low in reset and as a load starts   harness check in each test, regs_irq, load_reset_during
 FS5.2 SESSIONS and RECORDS, cleared by a load  load_sessions, load_void_session, regs_irq, fmodel:counters
 FS5.3 Load time                                gl_load_time, gl_load_time_worst (section 6.13)
+FS5.3 A word read in T_READ + 1 cycles         load_read_rate (T_READ of 9, 11 and 13), load_slow_reads (T_READ 4 to 14)
 ===== ======================================== ==============================================================================
 
 6.5 Capture
@@ -581,6 +585,10 @@ FI4   Valid, ID and value held to the transfer harness check in each test, load_
 FS6   Newer value follows a held older one     capture_meets_transfer, image_write_meets_transfer
 FS6   Receiver ends at the image's value       quiet-point check, capture_through_reset, load_reset_during
 FS6   DISTRIBUTE and a request edge            distribute
+FI4   Next entry offered within 3 cycles       dist_next_offer (after a stalled receiver, at a low ready rate, in a
+                                               PROGRAM, after a load)
+FS6   Distribution during a PROGRAM            program_meets_distribution (all 32 memories, receiver resuming in the
+                                               length pass or the bit pass)
 FS6   Request during the read passes kept      distribute
 FS6   Requests leave image and fuses alone     distribute
 FS6   Request from collar and MBIST resets     sys_collar_reset_distribute
@@ -600,7 +608,8 @@ FS7.1 Refused on supply, FORMAT or CLOSED      program_refused, load_format_erro
 FS7.1 Every cause that applies is set          program_refused (FORMAT with NO_SUPPLY)
 FS7.1 A refusal blows nothing                  program_refused, harness check of each PROGRAM
 FS7.1 Nothing dirty ends with NOTHING          program_nothing, program_abort_meets, regs_irq
-FS7.1 Session past the array gives NO_FIT      program_no_fit (exact fit, then one bit over), load_stray_end
+FS7.1 Session past the array gives NO_FIT      program_no_fit (exact fit, then one bit over), load_stray_end,
+                                               small_program_fit, small_load_fit
 FS7.1 Blank check of the session's range       program_stray, program_no_fit, program_abort, random_traffic
 FS7.1 Header length first, marker last         every PROGRAM, program_fail_header_body
 FS7.1 Body word by word in ascending order     every PROGRAM
@@ -616,7 +625,7 @@ FS7.2 Margin read, pulses, read again          program_weak_fuses, every PROGRAM
 FS7.2 Pulse limit, a limit of 0 acts as 1      program_weak_fuses
 FS7.2 Supply-good checked before each pulse    program_supply_loss, program_supply_edge, fmodel:macro_supply
 FS7.2 Only the session's ones are pulsed       every PROGRAM, program_stray
-FS7.2 PULSES and RETRIES                       program_weak_fuses, quiet-point check
+FS7.2 PULSES and RETRIES                       program_weak_fuses, quiet-point check, counters_saturate
 FS7.2 Cut pulse leaves blank or programmed     program_reset
 FS7.2 Void-bit failure ignored                 fmodel:failure_rules
 FS2   Strobe width, address and margin held    macro check in each test, regs_timing (T_READ of 0, 1 and 9), raw_read
@@ -644,10 +653,12 @@ FS7.4 Body failure voids, P moves by L         program_fail_header_body (dead bo
 FS7.4 No void bit after a supply loss          program_supply_loss, program_supply_edge
 FS7.4 Header read back by a margin read        program_fail_header_body (length and marker fuses past the limit)
 FS7.4 Incomplete marker leaves P at S          program_fail_header_body, program_refused, program_supply_loss
-FS7.4 Second header failure at S closes        program_refused
+FS7.4 Second header failure at S closes        program_refused, program_supply_header_closed
+FS7.4 A supply loss is not a failed fuse       program_supply_header_closed
 FS7.4 All-ones marker, bad length closes       fmodel:failure_rules
 FS7.4 FAILED with its cause, dirty kept        program_fail_header_body, program_weak_fuses, program_supply_loss
-FS7.4 A closed array refuses PROGRAM           program_refused
+FS7.4 A closed array refuses PROGRAM           program_refused, program_supply_header_closed (until a LOAD, which loads
+                                               the sessions before the closed header)
 ===== ======================================== ==============================================================================
 
 6.9 Abort
@@ -669,6 +680,7 @@ FS8.1 Fuse failing before the safe point       program_abort (marker fuse and bo
 FS8.1 PROGRAM and ABORT in one write           program_abort_meets
 FS8.1 Program enable held as in section 7.1    macro check in program_abort
 FS8.1 ABORT in random pulses                   random_traffic
+FS8.1 ABORT in every cycle of a PROGRAM        program_abort_sweep
 FS8.1 Safe points of every action              fmodel:abort_rules
 ===== ======================================== ==============================================================================
 
@@ -685,13 +697,15 @@ FS2   Strobe, pulse, enable fall with rst_ni   program_reset (the cycle in which
 FS8.2 Reset before the marker, STRAY_END       program_reset (header pulse, header margin read, header pulse that programs)
 FS8.2 Reset after the header, session skipped  program_reset (body pulse, body pulse that programs)
 FS8.2 Reset in a blank check or the hold       program_reset
-FS8.2 State back to reset values, load again   program_reset, load_reset_during, apb_through_reset, random_traffic
+FS8.2 State back to reset values, load again   program_reset, load_reset_during, apb_through_reset, random_traffic,
+                                               regs_timing_reset (timing registers after a reset that met a write)
 FS8.2 Fuse reset alone sends the fused value   sys_fuse_reset_rerun
 FI2.1 Reset of a single cycle                  load_reset_during
 FI2.1 APB transfer cut or held through reset   apb_through_reset
 FI2.1 Signature held through the reset         capture_through_reset, capture_refused_load
 FI2.1 Request held through reset seen once     distribute
 FI2.1 Outputs known from any initial state     outputs_known
+FI2.1 Test enable opens the register file      test_enable_latches
 ===== ======================================== ==============================================================================
 
 6.11 Registers and interrupt
@@ -708,20 +722,25 @@ FI5.1 Effect at the edge ending the access     regs_w1c_same_cycle, capture_meet
 FI5.1 Byte strobes, IMAGE_HI strobes ignored   regs_access
 FI5.1 Address bits 1:0 and PPROT ignored       regs_access, harness (random PPROT in each transfer)
 FI5.1 Unmapped, read-only, two sequence bits   regs_access, harness check of each transfer
-FI5.1 BUSY and PSLVERR in a sequence           regs_access (during a load), harness check of each transfer
-FI5.1 Timing write refused in a sequence       regs_access (during a load)
-FI5.1 IMAGE_HI refused, ABSENT not set         capture_refused_load, capture_refused_program, capture_kinds, random_traffic
+FI5.1 BUSY and PSLVERR in a sequence           regs_access (during a load), regs_busy_sequences (PROGRAM, raw read),
+                                               harness check of each transfer
+FI5.1 Timing write refused in a sequence       regs_access (during a load), regs_busy_sequences (PROGRAM, raw read)
+FI5.1 IMAGE_HI refused, ABSENT not set         capture_refused_load, capture_refused_program, capture_kinds, random_traffic,
+                                               image_hi_absent_refused
 FI5.1 A read with PSLVERR returns zero         regs_access, harness check of each transfer
-FI5.2 ID, reset values, writable bits          regs_access, fheader:cm_fuse_regs_header_check
-FI5.2 STATUS fields                            quiet-point check, raw_read (SEQ 3), capture_withdrawn (SEQ 2)
+FI5.2 ID, reset values, writable bits          regs_access, fheader:cm_fuse_regs_header_check, regs_timing_reset
+FI5.2 STATUS fields                            quiet-point check, raw_read (SEQ 3), capture_withdrawn (SEQ 2),
+                                               load_seq_status (SEQ 1)
 FI5.2 APPEND, LAST_LEN, COUNT, PULSES          quiet-point check
 FI5.2 Image window, zero if invalid or absent  quiet-point check, capture_kinds
-FI5.2 IMAGE_LO staging, never PSLVERR          regs_access, capture_refused_load, capture_refused_program
+FI5.2 IMAGE_LO staging, never PSLVERR          regs_access, capture_refused_load, capture_refused_program,
+                                               image_staging_shared (one staging register for every memory)
 FI5.2 Timing writes act on the next sequence   regs_timing
 FI5.2 DISTRIBUTE acts within 4 cycles          distribute (predictor window)
 FI5.2 irq_o from IRQ_STATUS and IRQ_ENABLE     regs_irq, quiet-point check
 FI5.2 W1C meeting a set in one cycle           regs_w1c_same_cycle
 FI5.2 UNREPAIRABLE count saturates             regs_timing
+FI5.2 PULSES and RETRIES saturate              counters_saturate
 FI5.2 RAW_READ, normal and margin              raw_read
 FS8.3 NO_SUPPLY                                program_refused, program_supply_loss, program_supply_edge
 FS8.3 FORMAT                                   load_format_error, load_exact_fit, program_refused
@@ -823,7 +842,9 @@ Reset during a pulse                                 program_reset (header and b
 Reset during the header                              program_reset (header pulse and margin read)
 Reset during the load and the distribution           load_reset_during
 ABORT during the header                              program_abort (session header margin read and pulse, filler header)
-ABORT during the body                                program_abort (body word, body pulse, last pulse)
+ABORT during the body                                program_abort (body word, body pulse, last pulse), program_abort_sweep
+Session of all 32 memories                           program_meets_distribution, gl_load_time
+Array of 256 fuses                                   small_load_fit, small_program_fit, and the tests of section 6.17
 Signature waiting through a fuse reset and its load  capture_through_reset, capture_refused_load
 Capture meeting a held or stalled transfer of M      capture_meets_transfer, image_write_meets_transfer
 Collar reset, then the distribute request            sys_collar_reset_distribute
@@ -862,36 +883,85 @@ G10    program_stray (stray fuse in bit 15 of a header position)
 6.17 Gaps
 ---------
 
+The tests below were written against the gaps of this list, and run on the
+builds given. Each one holds the fuses, the registers and the image to the
+model as the other tests do.
+
+============================ ===================== ====================================================================
+Test                         Builds                Checks
+============================ ===================== ====================================================================
+small_load_fit               small                 Sessions that end at the last of 256 fuses, one that claims a bit
+                                                   past it, and data that ends with 15 or 8 bits left (NO_FIT after)
+small_program_fit            small                 A session that exactly fits after a void session, one a bit too
+                                                   long, and sessions appended over a stray fuse until NO_FIT
+test_enable_latches          fast, small           ``test_en_i`` high for six idle cycles after captures into memories
+                                                   of one width: flags unchanged, every valid entry reads one value,
+                                                   the same from another random initial state, then LOAD, capture and
+                                                   PROGRAM as usual
+counters_saturate            fast                  Four dead marker fuses at bit 0, a pulse limit of 15 and a LOAD
+                                                   between PROGRAMs, until PULSES and RETRIES saturate, and one
+                                                   PROGRAM more
+image_staging_shared         fast, table, small    IMAGE_LO and IMAGE_HI of different memories back to back,
+                                                   interleaved, with byte strobes and at an absent memory's address,
+                                                   then PROGRAM and a load
+program_abort_sweep          fast                  ABORT at every cycle offset of a one-record PROGRAM, with a pulse of
+                                                   2 cycles
+program_meets_distribution   fast                  PROGRAM of all 32 memories while a stalled distribution of every
+                                                   entry resumes at offsets of 0 to 200 cycles, with DISTRIBUTE
+                                                   during the sequence
+load_slow_reads              fast, table, small    LOAD and RAW_READ at T_READ of 4 to 14, PROGRAM at 9 and 14
+load_read_rate               fast, table           The shortest strobe period of a pass over a session of 20 records
+dist_next_offer              fast, table, small    The next entry offered within 3 cycles of each transfer, after a
+                                                   stalled receiver, at a low ready rate, while a PROGRAM starts and
+                                                   in a load
+program_supply_header_closed fast, table           Supply lost at a length pulse of a header, then dead marker fuses
+                                                   at the same place: FAILED and open, then CLOSED, then a LOAD that
+                                                   opens the array and loads the session before it
+load_lifts_format_lock       fast, table, small    A LOAD after the macro's contents changed lifts FORMAT_LOCK
+load_seq_status              fast, table           STATUS.SEQ 1 in the power-up load and after LOAD
+regs_timing_reset            fast, table, small    Timing registers after a reset that met a write, and one that cut a
+                                                   write
+regs_busy_sequences          fast, table, small    Sequence commands and timing writes refused during a PROGRAM and a
+                                                   raw read, BUSY set
+image_hi_absent_refused      table                 IMAGE_HI of each absent memory refused without ABSENT
+============================ ===================== ====================================================================
+
 The rules below have no test of the design yet, or are checked only in part.
 
-* Only ARRAY_BITS of 2,048, T_READ_RESET of 4 and PULSE_LIMIT_RESET of 3
-  are built, because every build takes the array size from ``cm_fuse_pkg``
-  and varies only the pulse, setup and hold.
-* ``test_en_i`` is held low in every run, so the register file's scan
-  behaviour is untested.
+* ARRAY_BITS is built at 2,048 and 256 only, and T_READ_RESET of 4 and
+  PULSE_LIMIT_RESET of 3 only.
+* ``test_en_i`` is raised only while the block is idle. The interface states
+  only that it opens the register file's clock gates and must be low in
+  functional operation, so no behaviour of a sequence with it high is
+  checked.
 * No table gives a session longer than 2,047 bits (the longest is 1,728), so
   that cause of NO_FIT cannot be reached.
 * A failed void bit, a read-back that finds an all-ones marker with an
   invalid length, a cut pulse that leaves a weak fuse, and program enable
   held after a setup with no pulse are checked on the models only
   (fmodel:failure_rules, fmodel:macro).
-* No test of the design follows a supply loss in a header with a second
-  failure at the same position, so the rule that a supply loss is not a
-  failed fuse is untested.
-* A load that lifts FORMAT_LOCK or CLOSED, and the load of a closed array's
-  sessions, are untested, because each test that locks or closes the array
-  then replaces it.
-* The offer of the next pending entry within 3 cycles of a transfer is not
-  checked. The predictor allows any delay, and only the load time is
-  bounded.
-* SESSIONS, RECORDS, PULSES and RETRIES are never driven to saturation, and
-  no test reads T_PGM back after a reset that met a written value (the macro
-  check bounds the hold from below only).
-* STATUS.SEQ is never read as 1 during a load, or as 2 in a PROGRAM that
-  ends with NOTHING or REFUSED, and the edge at which a sequence's
-  IRQ_STATUS bit is set is not held to the fall of SEQ.
-* BUSY and the refusal of timing writes are tested while a load runs only.
-  Every test writes IMAGE_LO and IMAGE_HI of the same memory, so the
-  staging register shared by all memories is untested, and ABSENT staying
-  clear after a refused IMAGE_HI write is checked only when random_traffic
-  writes to an absent memory.
+* FORMAT_LOCK is lifted only by a LOAD after the test changed the macro's
+  contents, because no fuse can be cleared.
+* The offer of the next pending entry within 3 cycles is checked only in
+  dist_next_offer. Elsewhere the predictor allows any delay.
+* SESSIONS and RECORDS cannot saturate. Both clear when a load starts, every
+  header is at least 16 bits long and every record at least 9 bits in a
+  session with 32 bits of header and CRC, so an array of 2,048 fuses holds at
+  most 128 headers and 223 records between two loads, below the 255 of their
+  fields. No test forces them from inside the block.
+* STATUS.SEQ is never read as 2 in a PROGRAM that ends with NOTHING or
+  REFUSED, because such a sequence may last a single cycle and an APB read
+  samples two cycles after the command at the earliest. The edge at which a
+  sequence's IRQ_STATUS bit is set is not held to the fall of SEQ.
+
+Two tests fail on the current design.
+
+* program_abort_sweep. An ABORT kept from an edge after which the next body
+  pulse rises in the second cycle does not stop that pulse, and an ABORT kept
+  after program enable rose but before the first margin read of the session
+  header lets the header be programmed and voided, where the model ends the
+  sequence at the start of the header. The specification gives no latency
+  for the safe points, and the harness allows one cycle.
+* load_read_rate. With reads slower than the decoder, consecutive strobes of
+  a pass are T_READ + 2 cycles apart, where the specification gives a word
+  read of T_READ + 1 cycles.

@@ -573,8 +573,27 @@ CM_TEST(dist_next_offer, kShort | kSmall, 400'000) {
     h.check_state("transfers offered within 3 cycles");
   }
 
+  // The same entries sent while their PROGRAM runs
+  {
+    h.rep_force(0);
+    h.wr(reg::CMD, reg::CMD_DISTRIBUTE);
+    h.cycle(20);
+    OfferWatch w;
+    w.expected = long(recs.size());
+    w.log_base = h.rep_log().size();
+    watch_offers(h, w);
+    h.wr(reg::CMD, reg::CMD_PROGRAM);
+    h.rep_pattern(100);
+    h.wait_until([&] { return w.seen >= w.expected; }, 50'000);
+    h.on_sample = nullptr;
+    const ProgramCheck p = h.wait_program(h.program_bound());
+    h.check(w.seen == w.expected, "PROGRAM: %ld transfers, expected %ld", w.seen, w.expected);
+    h.wait_quiet(50'000);
+    h.check_state("transfers offered within 3 cycles during a PROGRAM");
+    h.check(p.predicted.outcome == PgmResult::OK, "model: OK");
+  }
+
   // The transfers of a load
-  program_checked(h, "PROGRAM of the captures");
   OfferWatch w;
   w.expected = long(recs.size());
   w.log_base = h.rep_log().size();
@@ -766,4 +785,72 @@ CM_TEST(load_read_rate, kShort, 200'000) {
     h.check(shortest == t + 1, "T_READ %u: shortest strobe period %llu cycles, a word read takes %u", t,
             (unsigned long long)shortest, t + 1);
   }
+}
+
+// =============================================================================
+// Refusals during a PROGRAM and a raw read
+// =============================================================================
+CM_TEST(regs_busy_sequences, kShort | kSmall, 200'000) {
+  h.power_up();
+  h.wait_quiet(20'000);
+  capture_records(h, random_records(h, 3, true));
+  auto refuse_all = [&](const char* during, unsigned seq) {
+    h.wr_err(reg::CMD, reg::CMD_LOAD, during);
+    h.wr_err(reg::CMD, reg::CMD_PROGRAM, during);
+    h.wr_err(reg::CMD, reg::CMD_RAW_READ | reg::CMD_ABORT, during);
+    h.wr_err(reg::T_READ, 7, during);
+    h.wr_err(reg::T_PULSE, 3, during);
+    h.wr_err(reg::T_PGM, (9u << 16) | 9u, during);
+    h.wr_err(reg::T_LIMIT, 5, during);
+    const uint32_t s = h.rd(reg::STATUS);
+    h.check(reg::st_seq(s) == seq, "%s: SEQ %u after the refused writes, expected %u", during,
+            reg::st_seq(s), seq);
+  };
+
+  // PROGRAM
+  h.wr(reg::CMD, reg::CMD_PROGRAM);
+  refuse_all("during PROGRAM", unsigned(Seq::PROGRAM));
+  const ProgramCheck p = h.wait_program(h.program_bound());
+  h.wait_quiet(50'000);
+  h.check_state("writes refused during PROGRAM");
+  h.check(p.predicted.outcome == PgmResult::OK || p.predicted.no_fit, "model: %s",
+          pgm_result_name(p.predicted.outcome));
+  h.check(h.model().errors() & kErrBusy, "model: BUSY");
+  h.wr(reg::ERROR, kErrMask);
+  h.clear_error_expectation(kErrMask);
+
+  // RAW_READ with a long strobe
+  h.wr(reg::T_READ, 200);
+  h.wr(reg::RAW_ADDR, 1);
+  h.wr(reg::CMD, reg::CMD_RAW_READ);
+  refuse_all("during RAW_READ", unsigned(Seq::RAW));
+  h.cycle(4 * 202);
+  h.wait_quiet(50'000);
+  h.check_state("writes refused during RAW_READ");
+  h.check(h.model().errors() & kErrBusy, "model: BUSY");
+  h.reload("load after the refusals");
+}
+
+CM_TEST(image_hi_absent_refused, kTable, 100'000) {
+  h.power_up();
+  h.wait_quiet(20'000);
+  unsigned absent = 0;
+  for (int m = 0; m < kNumMems; ++m) {
+    if (h.table().present(m)) continue;
+    ++absent;
+    h.wr(reg::image_lo(unsigned(m)), uint32_t(h.rng()()) | 0x3u);
+    h.wr_err(reg::image_hi(unsigned(m)), uint32_t(h.rng()()), "IMAGE_HI of an absent memory");
+    h.check_state("IMAGE_HI of an absent memory refused");
+    h.check(!(h.model().errors() & kErrAbsent), "model: ABSENT set");
+  }
+  h.check(absent > 0, "no absent memory in the table");
+  // A signature for an absent memory does set it
+  for (int m = 0; m < kNumMems; ++m) {
+    if (h.table().present(m)) continue;
+    h.capture(unsigned(m), SigStatus::REPAIRED, full_repair(h.rng()));
+    break;
+  }
+  h.wait_quiet(20'000);
+  h.check_state("signature of an absent memory");
+  h.check(h.model().errors() & kErrAbsent, "model: ABSENT");
 }
