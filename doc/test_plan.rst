@@ -627,7 +627,7 @@ FS7.2 Supply-good checked before each pulse    program_supply_loss, program_supp
 FS7.2 Only the session's ones are pulsed       every PROGRAM, program_stray
 FS7.2 PULSES and RETRIES                       program_weak_fuses, quiet-point check, counters_saturate
 FS7.2 Cut pulse leaves blank or programmed     program_reset
-FS7.2 Void-bit failure ignored                 fmodel:failure_rules
+FS7.2 Void-bit failure ignored                 fmodel:failure_rules, program_failure_paths
 FS2   Strobe width, address and margin held    macro check in each test, regs_timing (T_READ of 0, 1 and 9), raw_read
 FS2   Margin read sees a weak fuse as 0        raw_read, program_weak_fuses, program_fail_header_body
 FS2   Pulse width, address, enable, spacing    macro check in each test, regs_timing (T_PULSE of 0, 3, 5 and 12)
@@ -655,7 +655,7 @@ FS7.4 Header read back by a margin read        program_fail_header_body (length 
 FS7.4 Incomplete marker leaves P at S          program_fail_header_body, program_refused, program_supply_loss
 FS7.4 Second header failure at S closes        program_refused, program_supply_header_closed
 FS7.4 A supply loss is not a failed fuse       program_supply_header_closed
-FS7.4 All-ones marker, bad length closes       fmodel:failure_rules
+FS7.4 All-ones marker, bad length closes       fmodel:failure_rules, program_failure_paths
 FS7.4 FAILED with its cause, dirty kept        program_fail_header_body, program_weak_fuses, program_supply_loss
 FS7.4 A closed array refuses PROGRAM           program_refused, program_supply_header_closed (until a LOAD, which loads
                                                the sessions before the closed header)
@@ -924,6 +924,9 @@ regs_timing_reset            fast, table, small    Timing registers after a rese
 regs_busy_sequences          fast, table, small    Sequence commands and timing writes refused during a PROGRAM and a
                                                    raw read, BUSY set
 image_hi_absent_refused      table                 IMAGE_HI of each absent memory refused without ABSENT
+program_failure_paths        fast, table           A dead void bit after a dead body fuse (session kept, CRC error at
+                                                   the next load), and a dead length fuse of a filler under stray
+                                                   marker fuses (all-ones marker read back, array closed)
 ============================ ===================== ====================================================================
 
 The rules below have no test of the design yet, or are checked only in part.
@@ -936,10 +939,9 @@ The rules below have no test of the design yet, or are checked only in part.
   checked.
 * No table gives a session longer than 2,047 bits (the longest is 1,728), so
   that cause of NO_FIT cannot be reached.
-* A failed void bit, a read-back that finds an all-ones marker with an
-  invalid length, a cut pulse that leaves a weak fuse, and program enable
-  held after a setup with no pulse are checked on the models only
-  (fmodel:failure_rules, fmodel:macro).
+* A cut pulse that leaves a weak fuse, and program enable held after a setup
+  with no pulse, are checked on the models only (fmodel:failure_rules,
+  fmodel:macro).
 * FORMAT_LOCK is lifted only by a LOAD after the test changed the macro's
   contents, because no fuse can be cleared.
 * The offer of the next pending entry within 3 cycles is checked only in

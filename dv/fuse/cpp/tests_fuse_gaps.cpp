@@ -854,3 +854,45 @@ CM_TEST(image_hi_absent_refused, kTable, 100'000) {
   h.check_state("signature of an absent memory");
   h.check(h.model().errors() & kErrAbsent, "model: ABSENT");
 }
+
+// =============================================================================
+// Failure paths: a void bit that fails, a read-back that closes the array
+// =============================================================================
+CM_TEST(program_failure_paths, kShort, 200'000) {
+  // A body fuse and the void bit dead: the session stays unvoided, P moves
+  // past it and the next load skips it by its CRC
+  h.power_up();
+  h.wait_quiet(20'000);
+  capture_records(h, random_records(h, 3, true));
+  const int at  = h.model().append();
+  const Bits s  = session_of(h.table(), h.model().dirty_records());
+  std::vector<int> body;
+  for (size_t i = kHeaderW; i < s.size(); ++i)
+    if (s[i]) body.push_back(at + int(i));
+  if (!h.check(!body.empty(), "session without a body one")) return;
+  h.cells().set_dead(body[h.rand(body.size())]);
+  h.cells().set_dead(at + kVoidPos);
+  ProgramCheck p = program_checked(h, "body fuse and void bit dead");
+  h.check(p.predicted.outcome == PgmResult::FAILED && (p.predicted.errors & kErrProgram) &&
+              h.model().append() == at + int(s.size()),
+          "model: FAILED, P moved past the session");
+  p = program_checked(h, "PROGRAM after the failed session");
+  h.check(p.predicted.outcome == PgmResult::OK, "model: OK");
+  h.reload("load skips the unvoided failed session");
+  h.check(!h.model().load_ok() && (h.model().errors() & kErrCrc), "model: CRC error");
+
+  // Stray marker fuses and a dead length fuse in the filler over them: the
+  // read-back finds all ones with a length of 0 and closes the array
+  fresh(h);
+  h.reload("blank array");
+  capture_records(h, random_records(h, 2, true));
+  for (int b = 0; b < kMarkerW; ++b) h.cells().set_stray(b);
+  h.cells().set_dead(kLenPos + 4);
+  p = program_checked(h, "filler whose length fuse is dead under a stray marker");
+  h.check(p.predicted.outcome == PgmResult::FAILED && h.model().closed(), "model: FAILED, array closed");
+  p = program_checked(h, "PROGRAM on the closed array");
+  h.check(p.predicted.outcome == PgmResult::REFUSED && (p.predicted.errors & kErrClosed),
+          "model: REFUSED with CLOSED");
+  h.reload("load of the closed array");
+  h.check(h.model().format_lock(), "model: format error at the header");
+}
