@@ -615,7 +615,7 @@ FS7.1 Header length first, marker last         every PROGRAM, program_fail_heade
 FS7.1 Body word by word in ascending order     every PROGRAM
 FS7.1 OK clears dirty, sets APPEND, LAST_LEN   program_reload, capture_refused_program, gl_program_reload
 FS7.1 Program enable setup and hold            macro check in every PROGRAM, regs_timing (setup and hold from 0 to 30)
-FS7.1 Enable after a setup with no pulse       fmodel:macro
+FS7.1 Enable after a setup with no pulse       fmodel:macro, program_filler_no_pulse (macro check)
 FS7.1 Enable low without a header              program_nothing, program_refused, harness check of each PROGRAM
 FS7.1 PROGRAM_END whatever the outcome         program_nothing, program_refused, regs_irq, quiet-point check
 FS7.1 SEQ reads 2 while the sequence runs      capture_withdrawn, PROGRAM of sys_insertion_restore and sys_second_insertion
@@ -627,6 +627,7 @@ FS7.2 Supply-good checked before each pulse    program_supply_loss, program_supp
 FS7.2 Only the session's ones are pulsed       every PROGRAM, program_stray
 FS7.2 PULSES and RETRIES                       program_weak_fuses, quiet-point check, counters_saturate
 FS7.2 Cut pulse leaves blank or programmed     program_reset
+FS7.2 Cut pulse leaves a weak fuse             program_reset_weak (header and body pulse)
 FS7.2 Void-bit failure ignored                 fmodel:failure_rules, program_failure_paths
 FS2   Strobe width, address and margin held    macro check in each test, regs_timing (T_READ of 0, 1 and 9), raw_read
 FS2   Margin read sees a weak fuse as 0        raw_read, program_weak_fuses, program_fail_header_body
@@ -927,6 +928,10 @@ image_hi_absent_refused      table                 IMAGE_HI of each absent memor
 program_failure_paths        fast, table           A dead void bit after a dead body fuse (session kept, CRC error at
                                                    the next load), and a dead length fuse of a filler under stray
                                                    marker fuses (all-ones marker read back, array closed)
+program_filler_no_pulse      fast, table           ABORT in a filler whose header fuses are all stray, so that the
+                                                   sequence ends with program enable raised and no pulse given
+program_reset_weak           fast, table           A reset that cuts a length pulse or a body pulse and leaves its
+                                                   fuse weak, then the load, a PROGRAM and a load again
 ============================ ===================== ====================================================================
 
 The rules below have no test of the design yet, or are checked only in part.
@@ -939,9 +944,6 @@ The rules below have no test of the design yet, or are checked only in part.
   checked.
 * No table gives a session longer than 2,047 bits (the longest is 1,728), so
   that cause of NO_FIT cannot be reached.
-* A cut pulse that leaves a weak fuse, and program enable held after a setup
-  with no pulse, are checked on the models only (fmodel:failure_rules,
-  fmodel:macro).
 * FORMAT_LOCK is lifted only by a LOAD after the test changed the macro's
   contents, because no fuse can be cleared.
 * The offer of the next pending entry within 3 cycles is checked only in

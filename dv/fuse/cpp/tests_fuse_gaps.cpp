@@ -896,3 +896,76 @@ CM_TEST(program_failure_paths, kShort, 200'000) {
   h.reload("load of the closed array");
   h.check(h.model().format_lock(), "model: format error at the header");
 }
+
+// A filler whose header fuses are all stray ones needs no pulse; an ABORT in
+// it ends the sequence after it, so program enable rose and no pulse followed
+CM_TEST(program_filler_no_pulse, kShort, 200'000) {
+  h.power_up();
+  h.wait_quiet(20'000);
+  capture_records(h, random_records(h, 2, true));
+  for (int b = 0; b <= kVoidPos; ++b) h.cells().set_stray(b);
+  h.cells().set_stray(kLenPos + 4);
+  h.wr(reg::T_PGM, (40u << 16) | 10u);
+  const ProgramResult r = plan(h);
+  h.check(r.fillers.size() == 1 && r.fillers[0].len == kHeaderW && r.pulse_log.size() > 0 &&
+              r.pulse_log[0].step == PgmStep::SESSION_HEADER,
+          "plan: a filler of 16 bits with no pulse, then the session");
+  const long en_before    = h.pgm_en_rises();
+  const long pulse_before = h.pulse_rises();
+  h.wr(reg::CMD, reg::CMD_PROGRAM);
+  h.check(h.wait_until([&] { return h.program_actions() >= 1; }, 100'000), "filler margin read not reached");
+  h.apb_post_now(true, reg::CMD, reg::CMD_ABORT);
+  const ProgramCheck p = h.wait_program(h.program_bound());
+  h.cycle(80);
+  h.wait_quiet(50'000);
+  h.check_state("ABORT in a filler that needs no pulse");
+  h.check(p.predicted.outcome == PgmResult::ABORTED && p.predicted.pulses == 0 && p.predicted.enabled,
+          "model: ABORTED after the filler, enable raised, no pulse");
+  h.check(h.pgm_en_rises() == en_before + 1 && h.pulse_rises() == pulse_before,
+          "program enable rose %ld times and %ld pulses were given", h.pgm_en_rises() - en_before,
+          h.pulse_rises() - pulse_before);
+  const ProgramCheck q = program_checked(h, "PROGRAM after the filler");
+  h.check(q.predicted.outcome == PgmResult::OK, "model: OK");
+  h.reload("load after the filler");
+}
+
+// =============================================================================
+// A reset that cuts a pulse and leaves its fuse weakly programmed
+// =============================================================================
+CM_TEST(program_reset_weak, kShort, 400'000) {
+  for (int body = 0; body < 2; ++body) {
+    const char* where = body ? "body pulse cut, fuse weak" : "header pulse cut, fuse weak";
+    fresh(h);
+    h.reload(where);
+    const auto recs = random_records(h, 4, true);
+    capture_records(h, recs);
+    h.macro().set_cut_pulse(FuseMacro::CutPulse::WEAK);
+    const Bits s = session_of(h.table(), h.model().dirty_records());
+    long header_pulses = 0, total = 0;
+    for (int i = 0; i < kHeaderW; ++i) header_pulses += s[size_t(i)] && i != kVoidPos;
+    for (uint8_t b : s) total += b;
+    // A length pulse of the header, so that the marker stays incomplete
+    const long n = body ? header_pulses + 1 + long(h.rand(uint64_t(total - header_pulses)))
+                        : 1 + long(h.rand(uint64_t(header_pulses - kMarkerW)));
+    h.wr(reg::CMD, reg::CMD_PROGRAM);
+    h.check(h.wait_until([&] { return h.pulses_since_program() >= n && h.pulse_pin(); }, 400'000),
+            "%s: pulse %ld not reached", where, n);
+    h.pin_low(3);
+    h.cycle(1);
+    h.check(!h.pulse_pin() && !h.pgm_en(), "%s: pulse or enable high in the cycle rst_ni fell", where);
+    h.wait_until([&] { return !h.in_reset(); }, 100);
+    h.wait_quiet(100'000);
+    h.check_state(where);
+    h.macro().set_cut_pulse(FuseMacro::CutPulse::BLANK);
+    h.check(body ? !h.model().load_ok() : h.model().stray_end(), "%s: model %s", where,
+            body ? "CRC error" : "STRAY_END");
+
+    // The captures were lost with the reset; a new PROGRAM covers the cut
+    // header with a filler, or appends after the cut session
+    capture_records(h, recs);
+    const ProgramCheck p = program_checked(h, "PROGRAM after the cut pulse");
+    h.check(p.predicted.outcome == PgmResult::OK, "%s: model %s", where, pgm_result_name(p.predicted.outcome));
+    if (!body) h.check(!p.predicted.fillers.empty(), "%s: model without a filler", where);
+    h.reload("load after the cut pulse");
+  }
+}
