@@ -896,9 +896,9 @@ small_load_fit               small                 Sessions that end at the last
 small_program_fit            small                 A session that exactly fits after a void session, one a bit too
                                                    long, and sessions appended over a stray fuse until NO_FIT
 test_enable_latches          fast, small           ``test_en_i`` high for six idle cycles after captures into memories
-                                                   of one width: flags unchanged, every valid entry reads one value,
-                                                   the same from another random initial state, then LOAD, capture and
-                                                   PROGRAM as usual
+                                                   of one width. The flags are unchanged, every valid entry reads one
+                                                   value, the same from another random initial state, and LOAD,
+                                                   capture and PROGRAM then work as usual
 counters_saturate            fast                  Four dead marker fuses at bit 0, a pulse limit of 15 and a LOAD
                                                    between PROGRAMs, until PULSES and RETRIES saturate, and one
                                                    PROGRAM more
@@ -916,8 +916,9 @@ dist_next_offer              fast, table, small    The next entry offered within
                                                    stalled receiver, at a low ready rate, while a PROGRAM starts and
                                                    in a load
 program_supply_header_closed fast, table           Supply lost at a length pulse of a header, then dead marker fuses
-                                                   at the same place: FAILED and open, then CLOSED, then a LOAD that
-                                                   opens the array and loads the session before it
+                                                   at the same place, which fail once with the array left open and
+                                                   then close it, and a LOAD that opens the array and loads the
+                                                   session before it
 load_lifts_format_lock       fast, table, small    A LOAD after the macro's contents changed lifts FORMAT_LOCK
 load_seq_status              fast, table           STATUS.SEQ 1 in the power-up load and after LOAD
 regs_timing_reset            fast, table, small    Timing registers after a reset that met a write, and one that cut a
