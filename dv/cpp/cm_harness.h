@@ -15,6 +15,7 @@
 
 #include "cm_macro_model.h"
 #include "cm_mem_cfg.h"
+#include "cm_runner.h"
 
 class VerilatedContext;
 class Vcm_tb_top;
@@ -156,11 +157,6 @@ struct FuseTxn {
   Repair   repair;
   bool     done = false;
   uint64_t accept_cycle = 0;
-};
-
-class Watchdog : public std::runtime_error {
- public:
-  using std::runtime_error::runtime_error;
 };
 
 // =============================================================================

@@ -24,9 +24,10 @@ FUSE_CPP_SRC   = $(FUSE_DIR)/cpp/cm_fuse_main.cpp \
                  $(FUSE_DIR)/cpp/cm_fuse_harness.cpp \
                  $(sort $(wildcard $(FUSE_DIR)/cpp/tests_fuse_*.cpp)) \
                  $(FUSE_MODEL_SRC)
-FUSE_CPP_DEPS  = $(FUSE_CPP_SRC) $(wildcard $(FUSE_DIR)/cpp/*.h) $(wildcard $(FUSE_DIR)/model/*.h)
+FUSE_CPP_DEPS  = $(FUSE_CPP_SRC) $(wildcard $(FUSE_DIR)/cpp/*.h) $(wildcard $(FUSE_DIR)/model/*.h) \
+                 $(FUSE_DIR)/../cpp/cm_runner.h
 FUSE_CPP_INC   = -I$(abspath $(FUSE_DIR)/cpp) -I$(abspath $(FUSE_DIR)/model) \
-                 -I$(abspath $(FUSE_SW_DIR))
+                 -I$(abspath $(FUSE_SW_DIR)) -I$(abspath $(FUSE_DIR)/../cpp)
 
 FUSE_VFLAGS    = --cc --exe --build -j $(FUSE_JOBS) \
                  --top-module cm_fuse_tb_top --prefix Vcm_fuse_tb_top \

@@ -17,6 +17,7 @@
 #include "cm_fuse_macro.h"
 #include "cm_fuse_model.h"
 #include "cm_fuse_regs.h"
+#include "cm_runner.h"
 
 class VerilatedContext;
 class Vcm_fuse_tb_top;
@@ -129,10 +130,7 @@ struct ProgramCheck {
   bool          abort_edge_met = false;  // an action rose in the cycle after that edge
 };
 
-class Watchdog : public std::runtime_error {
- public:
-  using std::runtime_error::runtime_error;
-};
+using cm::Watchdog;
 
 // =============================================================================
 // Harness

@@ -2,13 +2,13 @@
 // cm_fuse_main.cpp : test runner of the fuse controller testbench
 // =============================================================================
 
-#include <cstdio>
-#include <cstdlib>
-#include <exception>
+#include <cstdint>
+#include <memory>
 #include <string>
 #include <vector>
 
 #include "cm_fuse_harness.h"
+#include "cm_runner.h"
 
 #ifndef CM_FUSE_BUILD
 #define CM_FUSE_BUILD 0
@@ -16,110 +16,24 @@
 
 namespace {
 
-struct Options {
-  std::vector<std::string> tests;
-  uint64_t seed = 1;
-  bool list = false;
-  bool verbose = false;
-};
+constexpr cm::fuse::Build kBuild = cm::fuse::Build(CM_FUSE_BUILD);
 
-Options parse(int argc, char** argv) {
-  Options o;
-  for (int i = 1; i < argc; ++i) {
-    const std::string a = argv[i];
-    if (a.rfind("+test=", 0) == 0) {
-      o.tests.push_back(a.substr(6));
-    } else if (a.rfind("+seed=", 0) == 0) {
-      o.seed = std::strtoull(a.c_str() + 6, nullptr, 0);
-    } else if (a == "--list") {
-      o.list = true;
-    } else if (a == "-v" || a == "--verbose") {
-      o.verbose = true;
-    } else if (a[0] != '+' && a[0] != '-') {
-      o.tests.push_back(a);
-    }
+struct Suite : cm::runner::SuiteDefaults {
+  using Harness = cm::fuse::Harness;
+  using Test    = cm::fuse::TestInfo;
+
+  static std::vector<Test>& registry() { return cm::fuse::test_registry(); }
+  static bool held(const Test& t) { return t.build_mask & (1u << CM_FUSE_BUILD); }
+  static std::string missing() {
+    return std::string("no such test in the ") + cm::fuse::build_name(kBuild) + " build";
   }
-  return o;
-}
+  static std::unique_ptr<Harness> open(const Test& t, uint64_t seed, int argc, char** argv) {
+    return std::make_unique<Harness>(kBuild, t.name, seed, t.cycle_limit, argc, argv);
+  }
+  static void close(Harness& h) { h.finish(); }
+  static std::vector<std::string> measures(const Harness& h) { return h.measures(); }
+};
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  const Options opt = parse(argc, argv);
-  const cm::fuse::Build build = cm::fuse::Build(CM_FUSE_BUILD);
-  const unsigned build_bit = 1u << CM_FUSE_BUILD;
-  const char* build_name = cm::fuse::build_name(build);
-
-  std::vector<const cm::fuse::TestInfo*> run;
-  for (const cm::fuse::TestInfo& t : cm::fuse::test_registry())
-    if (t.build_mask & build_bit) run.push_back(&t);
-
-  if (opt.list) {
-    for (const cm::fuse::TestInfo* t : run) std::printf("%s\n", t->name.c_str());
-    return 0;
-  }
-
-  unsigned passed = 0;
-  unsigned failed = 0;
-  if (!opt.tests.empty()) {
-    std::vector<const cm::fuse::TestInfo*> chosen;
-    for (const std::string& name : opt.tests) {
-      const cm::fuse::TestInfo* hit = nullptr;
-      for (const cm::fuse::TestInfo* t : run)
-        if (t->name == name) hit = t;
-      if (hit) {
-        chosen.push_back(hit);
-      } else {
-        std::printf("FAIL %s: no such test in the %s build\n", name.c_str(), build_name);
-        ++failed;
-      }
-    }
-    run = chosen;
-  }
-
-  for (const cm::fuse::TestInfo* t : run) {
-    std::string why;
-    unsigned checks = 0;
-    uint64_t cycles = 0;
-    std::vector<std::string> measures;
-    try {
-      cm::fuse::Harness h(build, t->name, opt.seed, t->cycle_limit, argc, argv);
-      h.verbose = opt.verbose;
-      try {
-        t->body(h);
-        h.finish();
-      } catch (const cm::fuse::Watchdog& w) {
-        h.error("%s", w.what());
-      } catch (const std::exception& e) {
-        h.error("exception: %s", e.what());
-      }
-      checks = h.checks();
-      cycles = h.now();
-      measures = h.measures();
-      if (h.errors() > 0) {
-        why = h.messages().front();
-        if (h.errors() > 1) why += " (and " + std::to_string(h.errors() - 1) + " more)";
-      } else if (checks == 0) {
-        why = "the test checked nothing";
-      }
-      if (opt.verbose && h.errors() > 1)
-        for (const std::string& m : h.messages()) std::printf("    %s\n", m.c_str());
-    } catch (const std::exception& e) {
-      why = std::string("harness: ") + e.what();
-    }
-    for (const std::string& m : measures) std::printf("  %s: %s\n", t->name.c_str(), m.c_str());
-    if (why.empty()) {
-      ++passed;
-      std::printf("PASS %s (%llu cycles, %u checks)\n", t->name.c_str(),
-                  (unsigned long long)cycles, checks);
-    } else {
-      ++failed;
-      std::printf("FAIL %s: %s\n", t->name.c_str(), why.c_str());
-    }
-    std::fflush(stdout);
-  }
-
-  std::printf("%u passed, %u failed\n", passed, failed);
-  if (passed + failed == 0) std::printf("no test ran\n");
-  return (failed || passed + failed == 0) ? 1 : 0;
-}
+int main(int argc, char** argv) { return cm::runner::run<Suite>(argc, argv); }

@@ -18,6 +18,7 @@
 #include "cm_macro_model.h"
 #include "cm_mem_cfg.h"
 #include "cm_ref_model.h"
+#include "cm_runner.h"
 
 class VerilatedContext;
 class Vcm_sys_tb_top;
@@ -133,10 +134,7 @@ struct FuncAccess {
   Word     data{};
 };
 
-class Watchdog : public std::runtime_error {
- public:
-  using std::runtime_error::runtime_error;
-};
+using cm::Watchdog;
 
 // Fuse table derived from an MBIST table, as the fuse specification states
 fuse::Table derived_fuse_table(const MemTable& table);

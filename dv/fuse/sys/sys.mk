@@ -46,7 +46,7 @@ SYS_CPP_SRC  := $(SYS_DIR)/cm_sys_main.cpp \
                 $(SYS_DV_DIR)/fuse/cpp/cm_fuse_macro.cpp \
                 $(SYS_DV_DIR)/fuse/model/cm_fuse_model.cpp
 SYS_CPP_DEPS  = $(SYS_CPP_SRC) $(wildcard $(SYS_DIR)/*.h) $(wildcard $(SYS_DV_DIR)/cpp/cm_m*.h) \
-                $(SYS_DV_DIR)/cpp/cm_wide_port.h \
+                $(SYS_DV_DIR)/cpp/cm_wide_port.h $(SYS_DV_DIR)/cpp/cm_runner.h \
                 $(wildcard $(SYS_DV_DIR)/model/cm_ref_model.h) $(wildcard $(SYS_DV_DIR)/fuse/cpp/*.h) \
                 $(wildcard $(SYS_DV_DIR)/fuse/model/*.h)
 SYS_CPP_INC   = -I$(abspath $(SYS_DIR)) -I$(abspath $(SYS_DV_DIR)/cpp) \
