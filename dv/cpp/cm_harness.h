@@ -162,7 +162,7 @@ struct FuseTxn {
 // =============================================================================
 // Harness
 // =============================================================================
-class Harness {
+class Harness : public HarnessBase {
  public:
   Harness(unsigned table_sel, const std::string& test, uint64_t seed, uint64_t cycle_limit,
           int argc, char** argv);
@@ -185,7 +185,6 @@ class Harness {
 
   // Clock
   void cycle(unsigned n = 1);
-  uint64_t now() const { return cycle_; }
   bool wait_until(const std::function<bool()>& cond, uint64_t max_cycles);
   void set_cycle_limit(uint64_t limit) { cycle_limit_ = limit; }
 
@@ -285,16 +284,6 @@ class Harness {
   // 3 GRP_CNT) before the next rising edge; returns after that edge
   void deposit_counter(unsigned index, uint32_t value);
 
-  // Checks
-  bool check(bool cond, const char* fmt, ...) __attribute__((format(printf, 3, 4)));
-  void error(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
-  void note(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
-  bool expect_eq(uint64_t seen, uint64_t expected, const char* what);
-  unsigned checks() const { return checks_; }
-  unsigned errors() const { return errors_; }
-  const std::vector<std::string>& messages() const { return messages_; }
-  bool verbose = false;
-
   // DPI entries
   void dpi_table_entry(unsigned table_sel, unsigned index, const MemCfg& e, unsigned stage);
   void dpi_macro_init(unsigned id, const MemCfg& e);
@@ -347,7 +336,6 @@ class Harness {
   std::vector<std::unique_ptr<MacroModel>> macros_;
   std::vector<uint64_t> macro_seed_;
   std::vector<CollarModel> collar_;
-  uint64_t cycle_ = 0;
   bool checks_on_ = false;
 
   // Reset
@@ -429,11 +417,6 @@ class Harness {
   uint64_t field_checks_ = 0;
   std::vector<std::vector<Word>> expected_words_;
   void check_bus_fields();
-
-  // Checks
-  unsigned checks_ = 0;
-  unsigned errors_ = 0;
-  std::vector<std::string> messages_;
 };
 
 // The harness of the test in progress; the DPI entries go to it

@@ -4,6 +4,7 @@
 
 #pragma once
 
+#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -20,6 +21,75 @@ class Watchdog : public std::runtime_error {
  public:
   using std::runtime_error::runtime_error;
 };
+
+inline std::string vformat(const char* fmt, va_list ap) {
+  char buf[1024];
+  std::vsnprintf(buf, sizeof buf, fmt, ap);
+  return buf;
+}
+
+// =============================================================================
+// Harness base
+// =============================================================================
+// Cycle count, checks and messages of a test, which the runner reads
+class HarnessBase {
+ public:
+  uint64_t now() const { return cycle_; }
+
+  bool check(bool cond, const char* fmt, ...) __attribute__((format(printf, 3, 4)));
+  void error(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
+  void note(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
+  bool expect_eq(uint64_t seen, uint64_t expected, const char* what);
+  unsigned checks() const { return checks_; }
+  unsigned errors() const { return errors_; }
+  const std::vector<std::string>& messages() const { return messages_; }
+  bool verbose = false;
+
+ protected:
+  uint64_t cycle_ = 0;
+
+ private:
+  unsigned checks_ = 0;
+  unsigned errors_ = 0;
+  std::vector<std::string> messages_;
+};
+
+inline bool HarnessBase::check(bool cond, const char* fmt, ...) {
+  ++checks_;
+  if (cond) return true;
+  va_list ap;
+  va_start(ap, fmt);
+  const std::string s = vformat(fmt, ap);
+  va_end(ap);
+  ++errors_;
+  char pre[48];
+  std::snprintf(pre, sizeof pre, "[%llu] ", (unsigned long long)cycle_);
+  messages_.push_back(pre + s);
+  if (verbose) std::printf("  ERROR %s%s\n", pre, s.c_str());
+  return false;
+}
+
+inline void HarnessBase::error(const char* fmt, ...) {
+  va_list ap;
+  va_start(ap, fmt);
+  const std::string s = vformat(fmt, ap);
+  va_end(ap);
+  check(false, "%s", s.c_str());
+}
+
+inline void HarnessBase::note(const char* fmt, ...) {
+  if (!verbose) return;
+  va_list ap;
+  va_start(ap, fmt);
+  const std::string s = vformat(fmt, ap);
+  va_end(ap);
+  std::printf("  note [%llu] %s\n", (unsigned long long)cycle_, s.c_str());
+}
+
+inline bool HarnessBase::expect_eq(uint64_t seen, uint64_t expected, const char* what) {
+  return check(seen == expected, "%s: seen 0x%llx, expected 0x%llx", what,
+               (unsigned long long)seen, (unsigned long long)expected);
+}
 
 namespace runner {
 

@@ -27,12 +27,6 @@ uint64_t fnv(const std::string& s) {
   return h;
 }
 
-std::string vformat(const char* fmt, va_list ap) {
-  char buf[1024];
-  std::vsnprintf(buf, sizeof buf, fmt, ap);
-  return buf;
-}
-
 uint32_t byte_mask(unsigned strb) {
   uint32_t m = 0;
   for (unsigned i = 0; i < 4; ++i)
@@ -196,48 +190,11 @@ void Harness::check_table() {
 // =============================================================================
 // Checks
 // =============================================================================
-bool Harness::check(bool cond, const char* fmt, ...) {
-  ++checks_;
-  if (cond) return true;
-  va_list ap;
-  va_start(ap, fmt);
-  const std::string s = vformat(fmt, ap);
-  va_end(ap);
-  ++errors_;
-  char pre[48];
-  std::snprintf(pre, sizeof pre, "[%llu] ", (unsigned long long)cycle_);
-  messages_.push_back(pre + s);
-  if (verbose) std::printf("  ERROR %s%s\n", pre, s.c_str());
-  return false;
-}
-
-void Harness::error(const char* fmt, ...) {
-  va_list ap;
-  va_start(ap, fmt);
-  const std::string s = vformat(fmt, ap);
-  va_end(ap);
-  check(false, "%s", s.c_str());
-}
-
-void Harness::note(const char* fmt, ...) {
-  if (!verbose) return;
-  va_list ap;
-  va_start(ap, fmt);
-  const std::string s = vformat(fmt, ap);
-  va_end(ap);
-  std::printf("  note [%llu] %s\n", (unsigned long long)cycle_, s.c_str());
-}
-
 void Harness::measure(const char* fmt, ...) {
   va_list ap;
   va_start(ap, fmt);
   measures_.push_back(vformat(fmt, ap));
   va_end(ap);
-}
-
-bool Harness::expect_eq(uint64_t seen, uint64_t expected, const char* what) {
-  return check(seen == expected, "%s: seen 0x%llx, expected 0x%llx", what,
-               (unsigned long long)seen, (unsigned long long)expected);
 }
 
 void Harness::check_sim_errors() {

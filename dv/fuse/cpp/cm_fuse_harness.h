@@ -135,7 +135,7 @@ using cm::Watchdog;
 // =============================================================================
 // Harness
 // =============================================================================
-class Harness {
+class Harness : public HarnessBase {
  public:
   // The reset pin is low when the constructor returns; power_up() releases it
   Harness(Build build, const std::string& test, uint64_t seed, uint64_t cycle_limit, int argc,
@@ -161,7 +161,6 @@ class Harness {
 
   // Clock
   void cycle(unsigned n = 1);
-  uint64_t now() const { return cycle_; }
   bool wait_until(const std::function<bool()>& cond, uint64_t max_cycles);
   void set_cycle_limit(uint64_t limit) { cycle_limit_ = limit; }
 
@@ -275,18 +274,10 @@ class Harness {
   bool trace_outputs = false;
   const std::vector<std::vector<uint64_t>>& trace() const { return trace_; }
 
-  // Checks
-  bool check(bool cond, const char* fmt, ...) __attribute__((format(printf, 3, 4)));
-  void error(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
-  void note(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
+  // Measures and the end-of-test checks
   void measure(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
-  bool expect_eq(uint64_t seen, uint64_t expected, const char* what);
   void finish();
-  unsigned checks() const { return checks_; }
-  unsigned errors() const { return errors_; }
-  const std::vector<std::string>& messages() const { return messages_; }
   const std::vector<std::string>& measures() const { return measures_; }
-  bool verbose = false;
 
  private:
   enum class ApbState { IDLE, SETUP, ACCESS };
@@ -330,7 +321,6 @@ class Harness {
   std::unique_ptr<Vcm_fuse_tb_top> top_;
   std::unique_ptr<FuseMacro> macro_;
   FuseModel model_;
-  uint64_t cycle_ = 0;
   bool checks_on_ = false;
   bool print_cycles_ = false;
 
@@ -441,10 +431,6 @@ class Harness {
 
   std::vector<std::vector<uint64_t>> trace_;
 
-  // Checks
-  unsigned checks_ = 0;
-  unsigned errors_ = 0;
-  std::vector<std::string> messages_;
   std::vector<std::string> measures_;
 };
 

@@ -142,7 +142,7 @@ fuse::Table derived_fuse_table(const MemTable& table);
 // =============================================================================
 // Harness
 // =============================================================================
-class Harness {
+class Harness : public HarnessBase {
  public:
   Harness(const std::string& test, uint64_t seed, uint64_t cycle_limit, int argc, char** argv);
   ~Harness();
@@ -163,7 +163,6 @@ class Harness {
 
   // Clock
   void cycle(unsigned n = 1);
-  uint64_t now() const { return cycle_; }
   bool wait_until(const std::function<bool()>& cond, uint64_t max_cycles);
 
   // Resets, applied in the next cycle
@@ -216,17 +215,8 @@ class Harness {
   // Timing registers as written; the macro is held to them
   void set_fuse_timing(const fuse::Timing& t);
 
-  // Checks
-  bool check(bool cond, const char* fmt, ...) __attribute__((format(printf, 3, 4)));
-  void error(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
-  void note(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
-  bool expect_eq(uint64_t seen, uint64_t expected, const char* what);
   // Fuse macro rule violations so far become errors
   void check_fuse_macro();
-  unsigned checks() const { return checks_; }
-  unsigned errors() const { return errors_; }
-  const std::vector<std::string>& messages() const { return messages_; }
-  bool verbose = false;
 
   // DPI entries
   void dpi_table_entry(unsigned index, const MemCfg& e, unsigned stage);
@@ -285,7 +275,6 @@ class Harness {
   std::unique_ptr<fuse::FuseModel> fuse_model_;
   fuse::LoadResult last_load_;
   uint64_t load_release_ = 0;
-  uint64_t cycle_ = 0;
   bool checks_on_ = false;
 
   // Resets and pins
@@ -326,11 +315,6 @@ class Harness {
   // Table check
   unsigned table_entries_seen_ = 0;
   unsigned macro_inits_seen_ = 0;
-
-  // Checks
-  unsigned checks_ = 0;
-  unsigned errors_ = 0;
-  std::vector<std::string> messages_;
 };
 
 Harness* current_harness();
