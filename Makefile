@@ -53,12 +53,13 @@ include dv/fuse/fuse.mk
 include dv/fuse/sys/sys.mk
 include dv/coverage.mk
 
-test: dv-test fuse-test fuse-header-check sys-test
+test: dv-test fuse-header-check
 
-# One pool runs every run of the plan, each test of a table in a process of
-# its own. The runs of the test table, the sequencer bench and the analyzer's
-# coverage maps are instrumented, so make coverage reports on their data
-# without running them again.
+# One pool runs every run of the plan, each test of a table or bench in a
+# process of its own. The runs of the test table, the sequencer bench, the
+# analyzer's coverage maps, the fuse controller builds and the system bench
+# are instrumented, so make coverage reports on their data without running
+# them again.
 .PHONY: dv-test
 
 dv-test: $(TEST_BINS)

@@ -55,10 +55,11 @@ FUSE_DEFS_table   := -DCM_FUSE_BUILD=2
 
 FUSE_BIN = $(FUSE_BUILD)/$(1)/Vcm_fuse_tb_top
 FUSE_BINS := $(foreach b,$(FUSE_BUILDS),$(call FUSE_BIN,$(b)))
+FUSE_TB_DEPS = $(FUSE_RTL_DIR)/cm_fuse_top.f $(FUSE_RTL_SRC) $(FUSE_TB_SRC) $(FUSE_CPP_DEPS) \
+               $(FUSE_RTL_DIR)/cm_assert.svh
 
 define FUSE_BUILD_RULE
-$(call FUSE_BIN,$(1)): $(FUSE_RTL_DIR)/cm_fuse_top.f $(FUSE_RTL_SRC) $(FUSE_TB_SRC) $(FUSE_CPP_DEPS) \
-                       $(FUSE_RTL_DIR)/cm_assert.svh
+$(call FUSE_BIN,$(1)): $(FUSE_TB_DEPS)
 	@mkdir -p $(FUSE_BUILD)/$(1)
 	$(VERILATOR) $(FUSE_VFLAGS) $(FUSE_PARAMS_$(1)) -CFLAGS $(FUSE_DEFS_$(1)) \
 	  --Mdir $(FUSE_BUILD)/$(1) $(FUSE_RTL_SRC) $(FUSE_TB_SRC) $(abspath $(FUSE_CPP_SRC))
@@ -91,6 +92,11 @@ FUSE_HDR_FLAGS := -Wall -Wextra -Werror -I$(FUSE_SW_DIR)
 # =============================================================================
 .PHONY: fuse-build fuse-test fuse-model-check fuse-header-check fuse-list \
         $(addprefix fuse-test-,$(FUSE_BUILDS))
+
+# make test runs the model self-check in the pool of dv.mk, and the tests on
+# the instrumented twins of coverage.mk
+TEST_BINS += $(FUSE_MODEL_CHECK)
+TEST_PLAN += $(call TEST_ONE,fuse_model_check,$(FUSE_MODEL_CHECK) $(FUSE_MODEL_ARGS))
 
 fuse-build: $(FUSE_BINS) $(FUSE_MODEL_CHECK)
 

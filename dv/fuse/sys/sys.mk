@@ -63,11 +63,12 @@ SYS_VFLAGS    = --cc --exe --build -j $(SYS_JOBS) \
 SYS_RUN_ARGS  = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1)
 
 SYS_BIN := $(SYS_BUILD)/Vcm_sys_tb_top
+SYS_TB_DEPS = $(SYS_RTL_LIST) $(SYS_RTL_SRC) $(SYS_TB_SRC) $(SYS_CPP_DEPS) $(SYS_RTL_DIR)/cm_assert.svh
 
 # =============================================================================
 # Build
 # =============================================================================
-$(SYS_BIN): $(SYS_RTL_LIST) $(SYS_RTL_SRC) $(SYS_TB_SRC) $(SYS_CPP_DEPS) $(SYS_RTL_DIR)/cm_assert.svh
+$(SYS_BIN): $(SYS_TB_DEPS)
 	@mkdir -p $(SYS_BUILD)
 	$(VERILATOR) $(SYS_VFLAGS) --Mdir $(SYS_BUILD) $(SYS_RTL_SRC) $(SYS_TB_SRC) \
 	  $(abspath $(SYS_CPP_SRC))
