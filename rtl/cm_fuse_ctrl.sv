@@ -64,9 +64,7 @@ module cm_fuse_ctrl
     output logic                clear_o,
     output logic                pend_all_o,
     output logic                clean_o,
-    output logic [NUM_MEMS-1:0] clean_mask_o,
     output logic                take_o,
-    output logic [MEM_ID_W-1:0] take_mem_o,
     input  logic [NUM_MEMS-1:0] valid_i,
     input  logic [NUM_MEMS-1:0] dirty_i,
     input  logic [NUM_MEMS-1:0] pending_i,
@@ -95,13 +93,11 @@ module cm_fuse_ctrl
     // Decoder
     output logic               dec_start_o,
     output logic               dec_records_o,
-    output logic [ BIT_AW-1:0] dec_pos_o,
     output logic [  LEN_W-1:0] dec_len_o,
     input  logic               dec_done_i,
     input  logic               dec_crc_ok_i,
     input  logic               dec_format_err_i,
     input  logic               dec_rd_valid_i,
-    output logic               dec_rd_ready_o,
     input  logic [WORD_AW-1:0] dec_rd_word_i,
     output logic               dec_rd_done_o,
     input  logic               dec_rec_valid_i,
@@ -116,7 +112,6 @@ module cm_fuse_ctrl
     input  cm_fuse_mac_result_e               mac_result_i,
     input  logic                [ WORD_W-1:0] mac_rdata_i,
     output logic                              mac_stop_o,
-    output logic                [   BIT_AW:0] mac_window_lo_o,
     output logic                [   BIT_AW:0] mac_window_hi_o,
     input  logic                              mac_pgm_on_i,
     input  logic                              mac_ev_pulse_i,
@@ -186,7 +181,6 @@ module cm_fuse_ctrl
       .enc_busy_i      (enc_busy_q),
       .dec_start_o     (dec_start_o),
       .dec_records_o   (dec_records_o),
-      .dec_pos_o       (dec_pos_o),
       .dec_len_o       (dec_len_o),
       .dec_done_i      (dec_done_i),
       .dec_crc_ok_i    (dec_crc_ok_i),
@@ -242,7 +236,6 @@ module cm_fuse_ctrl
       .mac_stop_o     (mac_stop_o)
   );
 
-  assign mac_window_lo_o = ptr;
   assign mac_window_hi_o = range_end;
 
   // ===========================================================================
@@ -256,7 +249,6 @@ module cm_fuse_ctrl
   assign mac_req_op_o    = dec_rd_valid_i ? MAC_READ : word_req_op;
   assign mac_req_word_o  = dec_rd_valid_i ? dec_rd_word_i : word_req_word;
   assign mac_req_mask_o  = dec_rd_valid_i ? '0 : word_req_mask;
-  assign dec_rd_ready_o  = mac_req_ready_i;
   assign dec_rd_done_o   = mac_done_i && dec_busy_q;
   assign word_done       = mac_done_i && !dec_busy_q;
 
@@ -276,7 +268,6 @@ module cm_fuse_ctrl
 
   assign enc_bit_take    = enc_bit_valid_i && enc_bit_ready_o;
   assign enc_bit_ready_o = word_bit_ready || (enc_busy_q && !body);
-  assign clean_mask_o    = enc_session_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,7 +332,6 @@ module cm_fuse_ctrl
   assign dist_rd_gnt_o = rd_gnt_i && dist_want;
   assign enc_img_gnt_o = rd_gnt_i && !dist_want && !read_req && enc_img_req_i;
   assign take_o        = dist_rd_gnt_o;
-  assign take_mem_o    = dist_rd_mem_i;
 
   assign img_done_o    = (rd_gnt_i && !dist_want && read_req) || write_taken || write_refused;
   assign img_error_o   = write_refused;
@@ -392,23 +382,50 @@ module cm_fuse_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      result_q    <= PGM_NONE;
-      last_len_q  <= '0;
       raw_valid_q <= 1'b0;
-      raw_data_q  <= '0;
     end else begin
-      if (seq_event.program_end) begin
-        result_q <= outcome;
-      end
-      if (seq_event.program_end && outcome == PGM_OK) begin
-        last_len_q <= enc_len_i[LEN_W-1:0];
-      end
-      if (seq_event.raw_end) begin
-        raw_data_q <= mac_rdata_i;
-      end
       raw_valid_q <= (raw_valid_q && !cmd_i.raw_start) || seq_event.raw_end;
     end
   end
+
+  // Results of the last program and raw read, behind clock gates that also
+  // open in reset
+  logic                                        last_len_load;
+  logic [$bits(cm_fuse_pgm_result_e)-1:0] result_bits;
+
+  assign last_len_load = seq_event.program_end && outcome == PGM_OK;
+  assign result_q      = cm_fuse_pgm_result_e'(result_bits);
+
+  cm_gated_reg #(
+      .WIDTH      ($bits(cm_fuse_pgm_result_e)),
+      .RESET_VALUE(PGM_NONE)
+  ) u_result (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (seq_event.program_end || !rst_ni),
+      .d_i   (outcome),
+      .q_o   (result_bits)
+  );
+
+  cm_gated_reg #(
+      .WIDTH(LEN_W)
+  ) u_last_len (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (last_len_load || !rst_ni),
+      .d_i   (enc_len_i[LEN_W-1:0]),
+      .q_o   (last_len_q)
+  );
+
+  cm_gated_reg #(
+      .WIDTH(WORD_W)
+  ) u_raw_data (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (seq_event.raw_end || !rst_ni),
+      .d_i   (mac_rdata_i),
+      .q_o   (raw_data_q)
+  );
 
   always_comb begin
     append           = '0;

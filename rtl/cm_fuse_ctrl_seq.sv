@@ -52,7 +52,6 @@ module cm_fuse_ctrl_seq
     // Decoder
     output logic              dec_start_o,
     output logic              dec_records_o,
-    output logic [BIT_AW-1:0] dec_pos_o,
     output logic [ LEN_W-1:0] dec_len_o,
     input  logic              dec_done_i,
     input  logic              dec_crc_ok_i,
@@ -121,11 +120,11 @@ module cm_fuse_ctrl_seq
   cm_fuse_seq_e                      seq_q;
   cm_fuse_seq_e                      seq_d;
   logic                [  PTR_W-1:0] ptr_q;
-  logic                [  PTR_W-1:0] ptr_d;
+  logic                              ptr_load;
   logic                [  PTR_W-1:0] end_q;
-  logic                [  PTR_W-1:0] end_d;
+  logic                              end_load;
   logic                [  LEN_W-1:0] fill_q;
-  logic                [  LEN_W-1:0] fill_d;
+  logic                              fill_load;
   logic                              fill_mode_q;
   logic                              fill_mode_d;
   logic                              abort_q;
@@ -150,7 +149,8 @@ module cm_fuse_ctrl_seq
   // ===========================================================================
   // Pointer adder
   // ===========================================================================
-  // One adder serves every sum: P + 16 unless a state needs another
+  // One adder serves every sum: P + 16 unless a state needs another. P and
+  // the end are loaded from it only, so it also passes the end and zero.
   logic                [  SUM_W-1:0] add_a;
   logic                [  SUM_W-1:0] add_b;
   logic                              add_sub;
@@ -165,6 +165,22 @@ module cm_fuse_ctrl_seq
     add_b   = SUM_W'(HEADER_W);
     add_sub = 1'b0;
     unique case (state_q)
+      ST_LOAD_START: begin
+        add_a = '0;
+        add_b = '0;
+      end
+      ST_MARKER, ST_BODY: begin
+        if ((fill_mode_q || state_q == ST_BODY) && job_result_i == MAC_DONE) begin
+          add_a = SUM_W'(end_q);
+          add_b = '0;
+        end
+      end
+      ST_VOID: begin
+        if (!fail_q) begin
+          add_a = SUM_W'(end_q);
+          add_b = '0;
+        end
+      end
       ST_LOAD_PARSE, ST_LOAD_DEC, ST_READ_BACK: add_b = SUM_W'(header_i.length);
       ST_BLANK_START: add_b = SUM_W'(len_i);
       ST_BLANK: begin
@@ -177,8 +193,8 @@ module cm_fuse_ctrl_seq
         add_a = SUM_W'(end_q);
         add_b = SUM_W'(len_i);
       end
-      ST_IDLE, ST_LOAD_START, ST_LOAD_HEAD, ST_LOAD_END, ST_RAW, ST_PGM_START, ST_PGM_LEN,
-          ST_ENABLE, ST_LENGTH, ST_MARKER, ST_BODY, ST_VOID, ST_DISABLE, ST_PGM_END:
+      ST_IDLE, ST_LOAD_HEAD, ST_LOAD_END, ST_RAW, ST_PGM_START, ST_PGM_LEN, ST_ENABLE,
+          ST_LENGTH, ST_DISABLE, ST_PGM_END:
       add_b = SUM_W'(HEADER_W);
     endcase
   end
@@ -227,9 +243,9 @@ module cm_fuse_ctrl_seq
   always_comb begin
     state_d       = state_q;
     seq_d         = seq_q;
-    ptr_d         = ptr_q;
-    end_d         = end_q;
-    fill_d        = fill_q;
+    ptr_load      = 1'b0;
+    end_load      = 1'b0;
+    fill_load     = 1'b0;
     fill_mode_d   = fill_mode_q;
     abort_d       = abort_q || (cmd_i.abort_req && seq_q == SEQ_PROGRAM);
     fail_d        = fail_q;
@@ -288,7 +304,7 @@ module cm_fuse_ctrl_seq
         if (!cap_busy_i) begin
           clear_o     = 1'b1;
           load_start  = 1'b1;
-          ptr_d       = '0;
+          ptr_load    = 1'b1;
           failed_at_d = 1'b0;
           state_d     = ST_LOAD_HEAD;
         end
@@ -318,11 +334,11 @@ module cm_fuse_ctrl_seq
           end else begin
             session = 1'b1;
             if (header_i.void_bit) begin
-              ptr_d   = sum[PTR_W-1:0];
+              ptr_load = 1'b1;
               state_d = ST_LOAD_HEAD;
             end else if (header_i.length < LEN_W'(MIN_DATA_LEN)) begin
               err_o[ERR_CRC] = 1'b1;
-              ptr_d          = sum[PTR_W-1:0];
+              ptr_load       = 1'b1;
               state_d        = ST_LOAD_HEAD;
             end else begin
               dec_start_d   = 1'b1;
@@ -340,13 +356,13 @@ module cm_fuse_ctrl_seq
             dec_records_d = 1'b1;
           end else if (!dec_records_q) begin
             err_o[ERR_CRC] = 1'b1;
-            ptr_d          = sum[PTR_W-1:0];
+            ptr_load       = 1'b1;
             state_d        = ST_LOAD_HEAD;
           end else if (dec_format_err_i) begin
             err_o[ERR_FORMAT] = 1'b1;
             state_d           = ST_LOAD_END;
           end else begin
-            ptr_d   = sum[PTR_W-1:0];
+            ptr_load = 1'b1;
             state_d = ST_LOAD_HEAD;
           end
         end
@@ -404,8 +420,8 @@ module cm_fuse_ctrl_seq
           outcome_d         = PGM_REFUSED;
           state_d           = ST_DISABLE;
         end else begin
-          end_d   = sum[PTR_W-1:0];
-          launch  = 1'b1;
+          end_load = 1'b1;
+          launch   = 1'b1;
           job     = JOB_BLANK;
           state_d = ST_BLANK;
         end
@@ -415,8 +431,8 @@ module cm_fuse_ctrl_seq
       // already in its own length field
       ST_BLANK: begin
         if (job_done_i && found_i) begin
-          fill_d  = fill_len;
-          state_d = ST_FILL_END;
+          fill_load = 1'b1;
+          state_d   = ST_FILL_END;
         end else if (job_done_i) begin
           fill_mode_d  = 1'b0;
           header_start = 1'b1;
@@ -424,8 +440,8 @@ module cm_fuse_ctrl_seq
       end
 
       ST_FILL_END: begin
-        end_d   = sum[PTR_W-1:0];
-        state_d = ST_FILL_FIT;
+        end_load = 1'b1;
+        state_d  = ST_FILL_FIT;
       end
 
       ST_FILL_FIT: begin
@@ -462,7 +478,7 @@ module cm_fuse_ctrl_seq
                 job     = JOB_MARKER;
                 state_d = ST_MARKER;
               end else if (state_q == ST_MARKER && fill_mode_q) begin
-                ptr_d   = end_q;
+                ptr_load = 1'b1;
                 session = 1'b1;
                 state_d = ST_BLANK_START;
               end else if (state_q == ST_MARKER) begin
@@ -473,7 +489,7 @@ module cm_fuse_ctrl_seq
                 state_d      = ST_BODY;
               end else begin
                 clean_o   = 1'b1;
-                ptr_d     = end_q;
+                ptr_load  = 1'b1;
                 session   = 1'b1;
                 records   = records_i;
                 outcome_d = PGM_OK;
@@ -514,7 +530,7 @@ module cm_fuse_ctrl_seq
           job_op_o = MAC_MARGIN;
           state_d  = ST_READ_BACK;
         end else if (job_done_i) begin
-          ptr_d     = end_q;
+          ptr_load  = 1'b1;
           session   = 1'b1;
           outcome_d = PGM_ABORTED;
           state_d   = ST_DISABLE;
@@ -527,7 +543,7 @@ module cm_fuse_ctrl_seq
       ST_READ_BACK: begin
         if (job_done_i) begin
           if (header_ok) begin
-            ptr_d   = sum[PTR_W-1:0];
+            ptr_load = 1'b1;
             session = 1'b1;
           end else if (header_i.marker == '1 || failed_at_q) begin
             err_o[ERR_CLOSED] = 1'b1;
@@ -575,11 +591,12 @@ module cm_fuse_ctrl_seq
 
     // A scan ends 16 bits past P unless it is a blank check
     if (launch && job == JOB_HEAD) begin
-      end_d = sum[PTR_W-1:0];
+      end_load = 1'b1;
     end
 
-    // A failed header fuse is remembered only while P stays
-    if (ptr_d != ptr_q) begin
+    // A failed header fuse is remembered only while P stays. P moves
+    // whenever it is loaded, except at the load's start.
+    if (ptr_load) begin
       failed_at_d = 1'b0;
     end
   end
@@ -588,9 +605,6 @@ module cm_fuse_ctrl_seq
     if (!rst_ni) begin
       state_q       <= ST_LOAD_START;
       seq_q         <= SEQ_LOAD;
-      ptr_q         <= '0;
-      end_q         <= '0;
-      fill_q        <= '0;
       fill_mode_q   <= 1'b0;
       abort_q       <= 1'b0;
       fail_q        <= 1'b0;
@@ -604,9 +618,6 @@ module cm_fuse_ctrl_seq
     end else begin
       state_q       <= state_d;
       seq_q         <= seq_d;
-      ptr_q         <= ptr_d;
-      end_q         <= end_d;
-      fill_q        <= fill_d;
       fill_mode_q   <= fill_mode_d;
       abort_q       <= abort_d;
       fail_q        <= fail_d;
@@ -619,6 +630,39 @@ module cm_fuse_ctrl_seq
       bits_start_q  <= bits_start_d;
     end
   end
+
+  // P, the end and the filler length. Each clock gate also opens in reset,
+  // since a reset that is low from time zero reaches a gated flop only at a
+  // clock edge.
+  cm_gated_reg #(
+      .WIDTH(PTR_W)
+  ) u_ptr (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (ptr_load || !rst_ni),
+      .d_i   (sum[PTR_W-1:0]),
+      .q_o   (ptr_q)
+  );
+
+  cm_gated_reg #(
+      .WIDTH(PTR_W)
+  ) u_end (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (end_load || !rst_ni),
+      .d_i   (sum[PTR_W-1:0]),
+      .q_o   (end_q)
+  );
+
+  cm_gated_reg #(
+      .WIDTH(LEN_W)
+  ) u_fill (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (fill_load || !rst_ni),
+      .d_i   (fill_len),
+      .q_o   (fill_q)
+  );
 
   // ===========================================================================
   // Distribute requests
@@ -654,7 +698,6 @@ module cm_fuse_ctrl_seq
   assign bits_start_o = bits_start_q;
   assign dec_start_o = dec_start_q;
   assign dec_records_o = dec_records_q;
-  assign dec_pos_o = ptr_q[BIT_AW-1:0];
   assign dec_len_o = header_i.length;
 
   assign seq_o = seq_q;

@@ -71,6 +71,7 @@ module cm_fuse_ctrl_word
   logic                                 busy_d;
   cm_fuse_job_e                         job_q;
   cm_fuse_mac_op_e                      op_q;
+  logic [$bits(cm_fuse_job_e)+$bits(cm_fuse_mac_op_e)-1:0] job_bits_q;
   logic                [   WORD_AW-1:0] word_q;
   logic                [   WORD_AW-1:0] word_d;
   logic                                 first_q;
@@ -80,7 +81,7 @@ module cm_fuse_ctrl_word
   logic                                 found_q;
   logic                                 found_d;
   logic                [     PTR_W-1:0] reach_q;
-  logic                [     PTR_W-1:0] reach_d;
+  logic                                 reach_load;
   logic                [  WINDOW_W-1:0] window_q;
   logic                [  WINDOW_W-1:0] window_d;
   logic                [WORD_BIT_W-1:0] bit_q;
@@ -168,7 +169,7 @@ module cm_fuse_ctrl_word
     first_d   = first_q;
     count_d   = count_q;
     found_d   = found_q;
-    reach_d   = reach_q;
+    reach_load = 1'b0;
     window_d  = window_q;
     bit_d     = bit_q;
     full_d    = full_q;
@@ -205,8 +206,8 @@ module cm_fuse_ctrl_word
             first_d = 1'b0;
             word_d  = word_next[WORD_AW-1:0];
             if (scan_bits != '0) begin
-              found_d = 1'b1;
-              reach_d = scan_reach;
+              found_d    = 1'b1;
+              reach_load = 1'b1;
             end
             if (scan_last) begin
               align_d = bit_q != '0;
@@ -315,7 +316,6 @@ module cm_fuse_ctrl_word
       first_q  <= 1'b0;
       count_q  <= '0;
       found_q  <= 1'b0;
-      reach_q  <= '0;
       window_q <= '0;
       bit_q    <= '0;
       full_q   <= 1'b0;
@@ -329,7 +329,6 @@ module cm_fuse_ctrl_word
       first_q  <= first_d;
       count_q  <= count_d;
       found_q  <= found_d;
-      reach_q  <= reach_d;
       window_q <= window_d;
       bit_q    <= bit_d;
       full_q   <= full_d;
@@ -340,16 +339,32 @@ module cm_fuse_ctrl_word
     end
   end
 
-  // Parameters of the job, taken at its start
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_q <= JOB_HEAD;
-      op_q  <= MAC_READ;
-    end else if (start_i) begin
-      job_q <= job_i;
-      op_q  <= op_i;
-    end
-  end
+  // Parameters of the job, taken at its start, and the reach of a scan.
+  // Each clock gate also opens in reset, since a reset that is low from time
+  // zero reaches a gated flop only at a clock edge.
+  cm_gated_reg #(
+      .WIDTH      ($bits(cm_fuse_job_e) + $bits(cm_fuse_mac_op_e)),
+      .RESET_VALUE({JOB_HEAD, MAC_READ})
+  ) u_job (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (start_i || !rst_ni),
+      .d_i   ({job_i, op_i}),
+      .q_o   (job_bits_q)
+  );
+
+  assign job_q = cm_fuse_job_e'(job_bits_q[$bits(cm_fuse_mac_op_e)+:$bits(cm_fuse_job_e)]);
+  assign op_q  = cm_fuse_mac_op_e'(job_bits_q[$bits(cm_fuse_mac_op_e)-1:0]);
+
+  cm_gated_reg #(
+      .WIDTH(PTR_W)
+  ) u_reach (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (reach_load || !rst_ni),
+      .d_i   (scan_reach),
+      .q_o   (reach_q)
+  );
 
   // A request not yet taken is held, so an abort never withdraws it
   always_ff @(posedge clk_i or negedge rst_ni) begin

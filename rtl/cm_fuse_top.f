@@ -5,6 +5,7 @@ cm_fuse_chip_pkg.sv
 cm_rst_sync.sv
 cm_sync.sv
 cm_clk_gate.sv
+cm_gated_reg.sv
 cm_rf_1r1w.sv
 cm_fuse_regs.sv
 cm_fuse_mac.sv

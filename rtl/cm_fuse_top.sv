@@ -305,9 +305,7 @@ module cm_fuse_top
       .clear_o          (img_clear),
       .pend_all_o       (img_pend_all),
       .clean_o          (img_clean),
-      .clean_mask_o     (img_clean_mask),
       .take_o           (img_take),
-      .take_mem_o       (img_take_mem),
       .valid_i          (valid),
       .dirty_i          (dirty),
       .pending_i        (pending),
@@ -330,13 +328,11 @@ module cm_fuse_top
       .enc_bit_last_i   (enc_bit_last),
       .dec_start_o      (dec_start),
       .dec_records_o    (dec_records),
-      .dec_pos_o        (dec_pos),
       .dec_len_o        (dec_len),
       .dec_done_i       (dec_done),
       .dec_crc_ok_i     (dec_crc_ok),
       .dec_format_err_i (dec_format_err),
       .dec_rd_valid_i   (dec_rd_valid),
-      .dec_rd_ready_o   (dec_rd_ready),
       .dec_rd_word_i    (dec_rd_word),
       .dec_rd_done_o    (dec_rd_done),
       .dec_rec_valid_i  (dec_rec_valid),
@@ -349,12 +345,19 @@ module cm_fuse_top
       .mac_result_i     (mac_result),
       .mac_rdata_i      (mac_rdata),
       .mac_stop_o       (mac_stop),
-      .mac_window_lo_o  (mac_window_lo),
       .mac_window_hi_o  (mac_window_hi),
       .mac_pgm_on_i     (mac_pgm_on),
       .mac_ev_pulse_i   (mac_ev_pulse),
       .mac_ev_retry_i   (mac_ev_retry)
   );
+
+  // Nets that pass the controller by. The pulse window and the decoder
+  // start at the append pointer.
+  assign img_clean_mask = enc_session;
+  assign img_take_mem   = dist_rd_mem;
+  assign dec_rd_ready   = mac_req_ready;
+  assign dec_pos        = status.append_ptr[BIT_AW-1:0];
+  assign mac_window_lo  = status.append_ptr[BIT_AW:0];
 
   // ===========================================================================
   // Image
