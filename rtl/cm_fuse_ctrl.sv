@@ -390,7 +390,7 @@ module cm_fuse_ctrl
 
   // Results of the last program and raw read, behind clock gates that also
   // open in reset
-  logic                                        last_len_load;
+  logic                                   last_len_load;
   logic [$bits(cm_fuse_pgm_result_e)-1:0] result_bits;
 
   assign last_len_load = seq_event.program_end && outcome == PGM_OK;

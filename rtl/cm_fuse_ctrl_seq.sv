@@ -50,12 +50,12 @@ module cm_fuse_ctrl_seq
     input  logic        enc_busy_i,
 
     // Decoder
-    output logic              dec_start_o,
-    output logic              dec_records_o,
-    output logic [ LEN_W-1:0] dec_len_o,
-    input  logic              dec_done_i,
-    input  logic              dec_crc_ok_i,
-    input  logic              dec_format_err_i,
+    output logic             dec_start_o,
+    output logic             dec_records_o,
+    output logic [LEN_W-1:0] dec_len_o,
+    input  logic             dec_done_i,
+    input  logic             dec_crc_ok_i,
+    input  logic             dec_format_err_i,
 
     // Word jobs
     output logic                              job_start_o,
@@ -122,9 +122,8 @@ module cm_fuse_ctrl_seq
   logic                [  PTR_W-1:0] ptr_q;
   logic                              ptr_load;
   logic                [  PTR_W-1:0] end_q;
+  logic                [  PTR_W-1:0] end_d;
   logic                              end_load;
-  logic                [  LEN_W-1:0] fill_q;
-  logic                              fill_load;
   logic                              fill_mode_q;
   logic                              fill_mode_d;
   logic                              abort_q;
@@ -149,8 +148,9 @@ module cm_fuse_ctrl_seq
   // ===========================================================================
   // Pointer adder
   // ===========================================================================
-  // One adder serves every sum: P + 16 unless a state needs another. P and
-  // the end are loaded from it only, so it also passes the end and zero.
+  // One adder serves every sum: P + 16 unless a state needs another. P is
+  // loaded from it only, so it also passes the end and zero. The length of
+  // a header is the distance from P to the end.
   logic                [  SUM_W-1:0] add_a;
   logic                [  SUM_W-1:0] add_b;
   logic                              add_sub;
@@ -188,13 +188,18 @@ module cm_fuse_ctrl_seq
         add_b   = SUM_W'(ptr_q);
         add_sub = 1'b1;
       end
-      ST_FILL_END: add_b = SUM_W'(fill_q);
+      ST_FILL_END: add_b = SUM_W'(end_q);
+      ST_ENABLE: begin
+        add_a   = SUM_W'(end_q);
+        add_b   = SUM_W'(ptr_q);
+        add_sub = 1'b1;
+      end
       ST_FILL_FIT: begin
         add_a = SUM_W'(end_q);
         add_b = SUM_W'(len_i);
       end
-      ST_IDLE, ST_LOAD_HEAD, ST_LOAD_END, ST_RAW, ST_PGM_START, ST_PGM_LEN, ST_ENABLE,
-          ST_LENGTH, ST_DISABLE, ST_PGM_END:
+      ST_IDLE, ST_LOAD_HEAD, ST_LOAD_END, ST_RAW, ST_PGM_START, ST_PGM_LEN, ST_LENGTH,
+          ST_DISABLE, ST_PGM_END:
       add_b = SUM_W'(HEADER_W);
     endcase
   end
@@ -245,7 +250,6 @@ module cm_fuse_ctrl_seq
     seq_d         = seq_q;
     ptr_load      = 1'b0;
     end_load      = 1'b0;
-    fill_load     = 1'b0;
     fill_mode_d   = fill_mode_q;
     abort_d       = abort_q || (cmd_i.abort_req && seq_q == SEQ_PROGRAM);
     fail_d        = fail_q;
@@ -335,7 +339,7 @@ module cm_fuse_ctrl_seq
             session = 1'b1;
             if (header_i.void_bit) begin
               ptr_load = 1'b1;
-              state_d = ST_LOAD_HEAD;
+              state_d  = ST_LOAD_HEAD;
             end else if (header_i.length < LEN_W'(MIN_DATA_LEN)) begin
               err_o[ERR_CRC] = 1'b1;
               ptr_load       = 1'b1;
@@ -363,7 +367,7 @@ module cm_fuse_ctrl_seq
             state_d           = ST_LOAD_END;
           end else begin
             ptr_load = 1'b1;
-            state_d = ST_LOAD_HEAD;
+            state_d  = ST_LOAD_HEAD;
           end
         end
       end
@@ -422,17 +426,18 @@ module cm_fuse_ctrl_seq
         end else begin
           end_load = 1'b1;
           launch   = 1'b1;
-          job     = JOB_BLANK;
-          state_d = ST_BLANK;
+          job      = JOB_BLANK;
+          state_d  = ST_BLANK;
         end
       end
 
       // The filler reaches past the last one found and agrees with the ones
-      // already in its own length field
+      // already in its own length field. Its length waits in the end register
+      // for one cycle.
       ST_BLANK: begin
         if (job_done_i && found_i) begin
-          fill_load = 1'b1;
-          state_d   = ST_FILL_END;
+          end_load = 1'b1;
+          state_d  = ST_FILL_END;
         end else if (job_done_i) begin
           fill_mode_d  = 1'b0;
           header_start = 1'b1;
@@ -479,8 +484,8 @@ module cm_fuse_ctrl_seq
                 state_d = ST_MARKER;
               end else if (state_q == ST_MARKER && fill_mode_q) begin
                 ptr_load = 1'b1;
-                session = 1'b1;
-                state_d = ST_BLANK_START;
+                session  = 1'b1;
+                state_d  = ST_BLANK_START;
               end else if (state_q == ST_MARKER) begin
                 launch       = 1'b1;
                 job          = JOB_BODY;
@@ -544,7 +549,7 @@ module cm_fuse_ctrl_seq
         if (job_done_i) begin
           if (header_ok) begin
             ptr_load = 1'b1;
-            session = 1'b1;
+            session  = 1'b1;
           end else if (header_i.marker == '1 || failed_at_q) begin
             err_o[ERR_CLOSED] = 1'b1;
           end else begin
@@ -631,9 +636,10 @@ module cm_fuse_ctrl_seq
     end
   end
 
-  // P, the end and the filler length. Each clock gate also opens in reset,
-  // since a reset that is low from time zero reaches a gated flop only at a
-  // clock edge.
+  // P and the end. Each clock gate also opens in reset, since a reset that
+  // is low from time zero reaches a gated flop only at a clock edge.
+  assign end_d = (state_q == ST_BLANK) ? PTR_W'(fill_len) : sum[PTR_W-1:0];
+
   cm_gated_reg #(
       .WIDTH(PTR_W)
   ) u_ptr (
@@ -650,18 +656,8 @@ module cm_fuse_ctrl_seq
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (end_load || !rst_ni),
-      .d_i   (sum[PTR_W-1:0]),
+      .d_i   (end_d),
       .q_o   (end_q)
-  );
-
-  cm_gated_reg #(
-      .WIDTH(LEN_W)
-  ) u_fill (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (fill_load || !rst_ni),
-      .d_i   (fill_len),
-      .q_o   (fill_q)
   );
 
   // ===========================================================================
@@ -689,7 +685,7 @@ module cm_fuse_ctrl_seq
   assign job_start_o = launch;
   assign job_o = job;
   assign ptr_o = ptr_q;
-  assign job_length_o = fill_mode_q ? fill_q : len_i[LEN_W-1:0];
+  assign job_length_o = sum[LEN_W-1:0];
   assign job_void_o = fill_mode_q;
   assign abort_o = abort_q;
   assign end_o = end_q;
@@ -744,6 +740,9 @@ module cm_fuse_ctrl_seq
   `CM_ASSERT(a_session_held,
              seq_q == SEQ_PROGRAM && !(state_q inside {ST_PGM_START, ST_PGM_LEN}) |-> $stable
              ({len_i, records_i}), clk_i, rst_ni)
+  `CM_ASSERT(a_session_length,
+             launch && job == JOB_LENGTH && !fill_mode_q |-> job_length_o == len_i[LEN_W-1:0],
+             clk_i, rst_ni)
   `CM_ASSERT(a_enable_at_header, launch && job_op_o == MAC_ENABLE |-> !abort_q, clk_i, rst_ni)
   `CM_ASSERT(a_job_in_sequence, launch |-> seq_d != SEQ_IDLE, clk_i, rst_ni)
   `CM_ASSERT(a_dec_in_load, dec_start_o |-> state_q == ST_LOAD_DEC, clk_i, rst_ni)

@@ -58,46 +58,48 @@ module cm_fuse_ctrl_word
   // ===========================================================================
   localparam int unsigned PTR_W = BIT_AW + 1;
   localparam int unsigned WINDOW_W = HEADER_W + WORD_W;
+  localparam int unsigned JOB_PARAM_W = $bits(cm_fuse_job_e) + $bits(cm_fuse_mac_op_e);
 
   // ===========================================================================
   // Job registers
   // ===========================================================================
   // The window holds the first three words of a scan, shifted down by P's
   // bit position one bit per cycle after the last read, so the header at P
-  // ends at its bottom. A header job shifts its bits up to P's position the
-  // same way and then programs them word by word. A body job gathers its
+  // ends at its bottom. A header job starts with its bits one word up and
+  // shifts them down the same way to P's position, a whole word when P
+  // starts a word, and then programs them word by word. A body job gathers its
   // current word at the bottom.
-  logic                                 busy_q;
-  logic                                 busy_d;
-  cm_fuse_job_e                         job_q;
-  cm_fuse_mac_op_e                      op_q;
-  logic [$bits(cm_fuse_job_e)+$bits(cm_fuse_mac_op_e)-1:0] job_bits_q;
-  logic                [   WORD_AW-1:0] word_q;
-  logic                [   WORD_AW-1:0] word_d;
-  logic                                 first_q;
-  logic                                 first_d;
-  logic                [           1:0] count_q;
-  logic                [           1:0] count_d;
-  logic                                 found_q;
-  logic                                 found_d;
-  logic                [     PTR_W-1:0] reach_q;
-  logic                                 reach_load;
-  logic                [  WINDOW_W-1:0] window_q;
-  logic                [  WINDOW_W-1:0] window_d;
-  logic                [WORD_BIT_W-1:0] bit_q;
-  logic                [WORD_BIT_W-1:0] bit_d;
-  logic                                 full_q;
-  logic                                 full_d;
-  logic                                 align_q;
-  logic                                 align_d;
-  logic                                 last_q;
-  logic                                 last_d;
-  logic                                 op_busy_q;
-  logic                                 req_hold_q;
-  logic                                 done_q;
-  logic                                 done_d;
-  cm_fuse_mac_result_e                  result_q;
-  cm_fuse_mac_result_e                  result_d;
+  logic                                  busy_q;
+  logic                                  busy_d;
+  cm_fuse_job_e                          job_q;
+  cm_fuse_mac_op_e                       op_q;
+  logic                [JOB_PARAM_W-1:0] job_param_q;
+  logic                [    WORD_AW-1:0] word_q;
+  logic                [    WORD_AW-1:0] word_d;
+  logic                                  first_q;
+  logic                                  first_d;
+  logic                [            1:0] count_q;
+  logic                [            1:0] count_d;
+  logic                                  found_q;
+  logic                                  found_d;
+  logic                [      PTR_W-1:0] reach_q;
+  logic                                  reach_load;
+  logic                [   WINDOW_W-1:0] window_q;
+  logic                [   WINDOW_W-1:0] window_d;
+  logic                [ WORD_BIT_W-1:0] bit_q;
+  logic                [ WORD_BIT_W-1:0] bit_d;
+  logic                                  full_q;
+  logic                                  full_d;
+  logic                                  align_q;
+  logic                                  align_d;
+  logic                                  last_q;
+  logic                                  last_d;
+  logic                                  op_busy_q;
+  logic                                  req_hold_q;
+  logic                                  done_q;
+  logic                                  done_d;
+  cm_fuse_mac_result_e                   result_q;
+  cm_fuse_mac_result_e                   result_d;
 
   // ===========================================================================
   // Scan masks
@@ -105,13 +107,13 @@ module cm_fuse_ctrl_word
   // A scan starts at P's bit position in its first word and ends before the
   // end of the range. A word is the last one when the next word starts at or
   // past the end.
-  logic                [     WORD_AW:0] word_next;
-  logic                                 scan_last;
-  logic                [    WORD_W-1:0] lo_mask;
-  logic                [    WORD_W-1:0] hi_mask;
-  logic                [    WORD_W-1:0] scan_bits;
-  logic                [WORD_BIT_W-1:0] top_bit;
-  logic                [     PTR_W-1:0] scan_reach;
+  logic                [      WORD_AW:0] word_next;
+  logic                                  scan_last;
+  logic                [     WORD_W-1:0] lo_mask;
+  logic                [     WORD_W-1:0] hi_mask;
+  logic                [     WORD_W-1:0] scan_bits;
+  logic                [ WORD_BIT_W-1:0] top_bit;
+  logic                [      PTR_W-1:0] scan_reach;
 
   assign word_next = {1'b0, word_q} + 1'b1;
   assign scan_last = {word_next, WORD_BIT_W'(0)} >= end_i;
@@ -139,6 +141,9 @@ module cm_fuse_ctrl_word
   // Void and length bits first, the marker last, so a header cut short never
   // shows a full marker over a wrong length
   logic [HEADER_W-1:0] job_bits;
+  logic                header_job;
+
+  assign header_job = job_i inside {JOB_LENGTH, JOB_MARKER, JOB_VOID};
 
   always_comb begin
     job_bits = '0;
@@ -164,24 +169,24 @@ module cm_fuse_ctrl_word
   assign own_done = mac_done_i && op_busy_q;
 
   always_comb begin
-    busy_d    = busy_q;
-    word_d    = word_q;
-    first_d   = first_q;
-    count_d   = count_q;
-    found_d   = found_q;
+    busy_d     = busy_q;
+    word_d     = word_q;
+    first_d    = first_q;
+    count_d    = count_q;
+    found_d    = found_q;
     reach_load = 1'b0;
-    window_d  = window_q;
-    bit_d     = bit_q;
-    full_d    = full_q;
-    align_d   = align_q;
-    last_d    = last_q;
-    result_d  = MAC_DONE;
-    own_req   = 1'b0;
-    own_op    = MAC_PROGRAM;
-    stop      = 1'b0;
-    bit_ready = 1'b0;
-    finish    = 1'b0;
-    next_word = 1'b0;
+    window_d   = window_q;
+    bit_d      = bit_q;
+    full_d     = full_q;
+    align_d    = align_q;
+    last_d     = last_q;
+    result_d   = MAC_DONE;
+    own_req    = 1'b0;
+    own_op     = MAC_PROGRAM;
+    stop       = 1'b0;
+    bit_ready  = 1'b0;
+    finish     = 1'b0;
+    next_word  = 1'b0;
 
     if (busy_q) begin
       unique case (job_q)
@@ -219,7 +224,7 @@ module cm_fuse_ctrl_word
         // A header that has begun is always finished
         JOB_LENGTH, JOB_MARKER, JOB_VOID: begin
           if (align_q) begin
-            window_d = window_q << 1;
+            window_d = window_q >> 1;
             bit_d    = bit_q - 1'b1;
             align_d  = bit_q != WORD_BIT_W'(1'b1);
           end else if (!op_busy_q) begin
@@ -299,10 +304,10 @@ module cm_fuse_ctrl_word
       first_d  = 1'b1;
       count_d  = '0;
       found_d  = 1'b0;
-      window_d = WINDOW_W'(job_bits);
-      bit_d    = offset_i;
+      window_d = {job_bits, WORD_W'(0)};
+      bit_d    = header_job ? -offset_i : offset_i;
       full_d   = 1'b0;
-      align_d  = job_i inside {JOB_LENGTH, JOB_MARKER, JOB_VOID} && offset_i != '0;
+      align_d  = header_job;
       last_d   = 1'b0;
     end
   end
@@ -343,18 +348,18 @@ module cm_fuse_ctrl_word
   // Each clock gate also opens in reset, since a reset that is low from time
   // zero reaches a gated flop only at a clock edge.
   cm_gated_reg #(
-      .WIDTH      ($bits(cm_fuse_job_e) + $bits(cm_fuse_mac_op_e)),
+      .WIDTH      (JOB_PARAM_W),
       .RESET_VALUE({JOB_HEAD, MAC_READ})
   ) u_job (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (start_i || !rst_ni),
       .d_i   ({job_i, op_i}),
-      .q_o   (job_bits_q)
+      .q_o   (job_param_q)
   );
 
-  assign job_q = cm_fuse_job_e'(job_bits_q[$bits(cm_fuse_mac_op_e)+:$bits(cm_fuse_job_e)]);
-  assign op_q  = cm_fuse_mac_op_e'(job_bits_q[$bits(cm_fuse_mac_op_e)-1:0]);
+  assign job_q = cm_fuse_job_e'(job_param_q[$bits(cm_fuse_mac_op_e)+:$bits(cm_fuse_job_e)]);
+  assign op_q  = cm_fuse_mac_op_e'(job_param_q[$bits(cm_fuse_mac_op_e)-1:0]);
 
   cm_gated_reg #(
       .WIDTH(PTR_W)
@@ -415,7 +420,8 @@ module cm_fuse_ctrl_word
   `CM_ASSERT(a_scan_inside, scanning |-> {1'b0, word_q, WORD_BIT_W'(0)} < end_i, clk_i, rst_ni)
   `CM_ASSERT(a_scan_end, scanning |-> end_i <= PTR_W'(ARRAY_BITS) && (!$past(busy_q) || $stable
                          (end_i)), clk_i, rst_ni)
-  `CM_ASSERT(a_align_offset, align_q |-> bit_q != '0, clk_i, rst_ni)
+  `CM_ASSERT(a_align_offset, align_q && job_q inside {JOB_HEAD, JOB_BLANK} |-> bit_q != '0, clk_i,
+             rst_ni)
   `CM_ASSERT(a_header_unstopped, busy_q && job_q != JOB_BODY |-> !mac_stop_o, clk_i, rst_ni)
   `CM_ASSERT(a_bits_in_body, enc_bit_ready_o |-> body_o && !full_q, clk_i, rst_ni)
   `CM_ASSERT(a_stopped_in_body, done_d && result_d == MAC_STOPPED |-> job_q == JOB_BODY, clk_i,
