@@ -242,13 +242,14 @@ module cm_fuse_ctrl
   // Macro sequencer requests
   // ===========================================================================
   // The decoder's reads and the word jobs never overlap in time; a done
-  // belongs to whichever of them has an operation out
+  // belongs to whichever of them has an operation out. A read ignores its
+  // mask, so the decoder's reads carry the idle word jobs' one.
   logic dec_busy_q;
 
   assign mac_req_valid_o = word_req_valid || dec_rd_valid_i;
   assign mac_req_op_o    = dec_rd_valid_i ? MAC_READ : word_req_op;
   assign mac_req_word_o  = dec_rd_valid_i ? dec_rd_word_i : word_req_word;
-  assign mac_req_mask_o  = dec_rd_valid_i ? '0 : word_req_mask;
+  assign mac_req_mask_o  = word_req_mask;
   assign dec_rd_done_o   = mac_done_i && dec_busy_q;
   assign word_done       = mac_done_i && !dec_busy_q;
 

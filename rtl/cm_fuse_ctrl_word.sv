@@ -65,10 +65,10 @@ module cm_fuse_ctrl_word
   // ===========================================================================
   // The window holds the first three words of a scan, shifted down by P's
   // bit position one bit per cycle after the last read, so the header at P
-  // ends at its bottom. A header job starts with its bits one word up and
-  // shifts them down the same way to P's position, a whole word when P
-  // starts a word, and then programs them word by word. A body job gathers its
-  // current word at the bottom.
+  // ends at its bottom. No header reaches the top bit of the third word,
+  // which stays zero. A header job starts with its bits seven places up,
+  // shifts them down the same way to P's position and then programs them
+  // word by word. A body job gathers its current word at the bottom.
   logic                                  busy_q;
   logic                                  busy_d;
   cm_fuse_job_e                          job_q;
@@ -204,7 +204,7 @@ module cm_fuse_ctrl_word
             unique case (count_q)
               2'd0: window_d[0*WORD_W+:WORD_W] = mac_rdata_i;
               2'd1: window_d[1*WORD_W+:WORD_W] = mac_rdata_i;
-              2'd2: window_d[2*WORD_W+:WORD_W] = mac_rdata_i;
+              2'd2: window_d[2*WORD_W+:WORD_W-1] = mac_rdata_i[WORD_W-2:0];
               2'd3: window_d = window_q;
             endcase
             count_d = count_q + 2'(count_q != '1);
@@ -304,10 +304,10 @@ module cm_fuse_ctrl_word
       first_d  = 1'b1;
       count_d  = '0;
       found_d  = 1'b0;
-      window_d = {job_bits, WORD_W'(0)};
-      bit_d    = header_job ? -offset_i : offset_i;
+      window_d = {1'b0, job_bits, (WORD_W - 1)'(0)};
+      bit_d    = header_job ? ~offset_i : offset_i;
       full_d   = 1'b0;
-      align_d  = header_job;
+      align_d  = header_job && offset_i != '1;
       last_d   = 1'b0;
     end
   end
@@ -420,8 +420,7 @@ module cm_fuse_ctrl_word
   `CM_ASSERT(a_scan_inside, scanning |-> {1'b0, word_q, WORD_BIT_W'(0)} < end_i, clk_i, rst_ni)
   `CM_ASSERT(a_scan_end, scanning |-> end_i <= PTR_W'(ARRAY_BITS) && (!$past(busy_q) || $stable
                          (end_i)), clk_i, rst_ni)
-  `CM_ASSERT(a_align_offset, align_q && job_q inside {JOB_HEAD, JOB_BLANK} |-> bit_q != '0, clk_i,
-             rst_ni)
+  `CM_ASSERT(a_align_offset, align_q |-> bit_q != '0, clk_i, rst_ni)
   `CM_ASSERT(a_header_unstopped, busy_q && job_q != JOB_BODY |-> !mac_stop_o, clk_i, rst_ni)
   `CM_ASSERT(a_bits_in_body, enc_bit_ready_o |-> body_o && !full_q, clk_i, rst_ni)
   `CM_ASSERT(a_stopped_in_body, done_d && result_d == MAC_STOPPED |-> job_q == JOB_BODY, clk_i,
