@@ -127,6 +127,10 @@ module cm_fuse_ctrl
   logic                [WORD_AW-1:0] job_word;
   logic                [   BIT_AW:0] range_end;
   logic                [   BIT_AW:0] ptr;
+  logic                              ptr_load;
+  logic                [   BIT_AW:0] ptr_next;
+  logic                              end_load;
+  logic                [   BIT_AW:0] end_next;
   logic                [  LEN_W-1:0] job_length;
   logic                              job_void;
   logic                              abort;
@@ -189,7 +193,6 @@ module cm_fuse_ctrl
       .job_o           (job),
       .job_op_o        (job_op),
       .job_word_o      (job_word),
-      .ptr_o           (ptr),
       .job_length_o    (job_length),
       .job_void_o      (job_void),
       .abort_o         (abort),
@@ -198,7 +201,34 @@ module cm_fuse_ctrl
       .found_i         (found),
       .reach_i         (reach),
       .header_i        (header),
-      .end_o           (range_end)
+      .ptr_i           (ptr),
+      .ptr_load_o      (ptr_load),
+      .ptr_next_o      (ptr_next),
+      .end_i           (range_end),
+      .end_load_o      (end_load),
+      .end_next_o      (end_next)
+  );
+
+  // P and the end, behind clock gates that also open in reset, since a reset
+  // that is low from time zero reaches a gated flop only at a clock edge
+  cm_gated_reg #(
+      .WIDTH(BIT_AW + 1)
+  ) u_ptr (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (ptr_load || !rst_ni),
+      .d_i   (ptr_next),
+      .q_o   (ptr)
+  );
+
+  cm_gated_reg #(
+      .WIDTH(BIT_AW + 1)
+  ) u_end (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (end_load || !rst_ni),
+      .d_i   (end_next),
+      .q_o   (range_end)
   );
 
   cm_fuse_ctrl_word #(

@@ -62,7 +62,6 @@ module cm_fuse_ctrl_seq
     output cm_fuse_job_e                      job_o,
     output cm_fuse_mac_op_e                   job_op_o,
     output logic                [WORD_AW-1:0] job_word_o,
-    output logic                [   BIT_AW:0] ptr_o,
     output logic                [  LEN_W-1:0] job_length_o,
     output logic                              job_void_o,
     output logic                              abort_o,
@@ -72,9 +71,15 @@ module cm_fuse_ctrl_seq
     input  logic                [   BIT_AW:0] reach_i,
     input  cm_fuse_header_t                   header_i,
 
-    // End of the scanned range, or of the session or filler at P, which is
-    // also the end of the window for pulses
-    output logic [BIT_AW:0] end_o
+    // P and the end of the scanned range, or of the session or filler at P,
+    // which is also the end of the window for pulses. Both are loaded here
+    // and held by the controller.
+    input  logic [BIT_AW:0] ptr_i,
+    output logic            ptr_load_o,
+    output logic [BIT_AW:0] ptr_next_o,
+    input  logic [BIT_AW:0] end_i,
+    output logic            end_load_o,
+    output logic [BIT_AW:0] end_next_o
 );
 
   // ===========================================================================
@@ -119,10 +124,7 @@ module cm_fuse_ctrl_seq
   state_e                            state_d;
   cm_fuse_seq_e                      seq_q;
   cm_fuse_seq_e                      seq_d;
-  logic                [  PTR_W-1:0] ptr_q;
   logic                              ptr_load;
-  logic                [  PTR_W-1:0] end_q;
-  logic                [  PTR_W-1:0] end_d;
   logic                              end_load;
   logic                              fill_mode_q;
   logic                              fill_mode_d;
@@ -158,10 +160,10 @@ module cm_fuse_ctrl_seq
   logic                              fits;
   logic                [WORD_AW-1:0] ptr_word;
 
-  assign ptr_word = ptr_q[BIT_AW-1:WORD_BIT_W];
+  assign ptr_word = ptr_i[BIT_AW-1:WORD_BIT_W];
 
   always_comb begin
-    add_a   = SUM_W'(ptr_q);
+    add_a   = SUM_W'(ptr_i);
     add_b   = SUM_W'(HEADER_W);
     add_sub = 1'b0;
     unique case (state_q)
@@ -171,13 +173,13 @@ module cm_fuse_ctrl_seq
       end
       ST_MARKER, ST_BODY: begin
         if ((fill_mode_q || state_q == ST_BODY) && job_result_i == MAC_DONE) begin
-          add_a = SUM_W'(end_q);
+          add_a = SUM_W'(end_i);
           add_b = '0;
         end
       end
       ST_VOID: begin
         if (!fail_q) begin
-          add_a = SUM_W'(end_q);
+          add_a = SUM_W'(end_i);
           add_b = '0;
         end
       end
@@ -185,17 +187,17 @@ module cm_fuse_ctrl_seq
       ST_BLANK_START: add_b = SUM_W'(len_i);
       ST_BLANK: begin
         add_a   = SUM_W'(reach_i);
-        add_b   = SUM_W'(ptr_q);
+        add_b   = SUM_W'(ptr_i);
         add_sub = 1'b1;
       end
-      ST_FILL_END: add_b = SUM_W'(end_q);
+      ST_FILL_END: add_b = SUM_W'(end_i);
       ST_ENABLE: begin
-        add_a   = SUM_W'(end_q);
-        add_b   = SUM_W'(ptr_q);
+        add_a   = SUM_W'(end_i);
+        add_b   = SUM_W'(ptr_i);
         add_sub = 1'b1;
       end
       ST_FILL_FIT: begin
-        add_a = SUM_W'(end_q);
+        add_a = SUM_W'(end_i);
         add_b = SUM_W'(len_i);
       end
       ST_IDLE, ST_LOAD_HEAD, ST_LOAD_END, ST_RAW, ST_PGM_START, ST_PGM_LEN, ST_LENGTH,
@@ -636,30 +638,6 @@ module cm_fuse_ctrl_seq
     end
   end
 
-  // P and the end. Each clock gate also opens in reset, since a reset that
-  // is low from time zero reaches a gated flop only at a clock edge.
-  assign end_d = (state_q == ST_BLANK) ? PTR_W'(fill_len) : sum[PTR_W-1:0];
-
-  cm_gated_reg #(
-      .WIDTH(PTR_W)
-  ) u_ptr (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (ptr_load || !rst_ni),
-      .d_i   (sum[PTR_W-1:0]),
-      .q_o   (ptr_q)
-  );
-
-  cm_gated_reg #(
-      .WIDTH(PTR_W)
-  ) u_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (end_load || !rst_ni),
-      .d_i   (end_d),
-      .q_o   (end_q)
-  );
-
   // ===========================================================================
   // Distribute requests
   // ===========================================================================
@@ -684,11 +662,13 @@ module cm_fuse_ctrl_seq
   // ===========================================================================
   assign job_start_o = launch;
   assign job_o = job;
-  assign ptr_o = ptr_q;
+  assign ptr_load_o = ptr_load;
+  assign ptr_next_o = sum[PTR_W-1:0];
+  assign end_load_o = end_load;
+  assign end_next_o = (state_q == ST_BLANK) ? PTR_W'(fill_len) : sum[PTR_W-1:0];
   assign job_length_o = sum[LEN_W-1:0];
   assign job_void_o = fill_mode_q;
   assign abort_o = abort_q;
-  assign end_o = end_q;
 
   assign len_start_o = len_start_q;
   assign bits_start_o = bits_start_q;
@@ -725,12 +705,12 @@ module cm_fuse_ctrl_seq
   `CM_ASSERT(a_start_idle,
              cmd_i.load_start || cmd_i.program_start || cmd_i.raw_start |-> state_q == ST_IDLE,
              clk_i, rst_ni)
-  `CM_ASSERT(a_pointer_range, ptr_q <= PTR_W'(ARRAY_BITS) && end_q <= PTR_W'(ARRAY_BITS), clk_i,
+  `CM_ASSERT(a_pointer_range, ptr_i <= PTR_W'(ARRAY_BITS) && end_i <= PTR_W'(ARRAY_BITS), clk_i,
              rst_ni)
   `CM_ASSERT(a_pointer_forward, seq_q != SEQ_IDLE && $past(seq_q != SEQ_IDLE && !load_start)
-                                |-> ptr_q >= $past(ptr_q), clk_i, rst_ni)
+                                |-> ptr_i >= $past(ptr_i), clk_i, rst_ni)
   `CM_ASSERT(a_window_order,
-             state_q inside {ST_LENGTH, ST_MARKER, ST_BODY, ST_VOID} |-> ptr_q < end_q, clk_i,
+             state_q inside {ST_LENGTH, ST_MARKER, ST_BODY, ST_VOID} |-> ptr_i < end_i, clk_i,
              rst_ni)
   `CM_ASSERT(a_room_for_header, launch && job == JOB_HEAD |-> fits, clk_i, rst_ni)
   `CM_ASSERT(a_filler_inside, blank_found |-> sum <= SUM_W'(len_i) && sum != '0, clk_i, rst_ni)
