@@ -50,20 +50,18 @@ module cm_fuse_ctrl_seq
     input  logic        enc_busy_i,
 
     // Decoder
-    output logic              dec_start_o,
-    output logic              dec_records_o,
-    output logic [BIT_AW-1:0] dec_pos_o,
-    output logic [ LEN_W-1:0] dec_len_o,
-    input  logic              dec_done_i,
-    input  logic              dec_crc_ok_i,
-    input  logic              dec_format_err_i,
+    output logic             dec_start_o,
+    output logic             dec_records_o,
+    output logic [LEN_W-1:0] dec_len_o,
+    input  logic             dec_done_i,
+    input  logic             dec_crc_ok_i,
+    input  logic             dec_format_err_i,
 
     // Word jobs
     output logic                              job_start_o,
     output cm_fuse_job_e                      job_o,
     output cm_fuse_mac_op_e                   job_op_o,
     output logic                [WORD_AW-1:0] job_word_o,
-    output logic                [   BIT_AW:0] ptr_o,
     output logic                [  LEN_W-1:0] job_length_o,
     output logic                              job_void_o,
     output logic                              abort_o,
@@ -73,9 +71,15 @@ module cm_fuse_ctrl_seq
     input  logic                [   BIT_AW:0] reach_i,
     input  cm_fuse_header_t                   header_i,
 
-    // End of the scanned range, or of the session or filler at P, which is
-    // also the end of the window for pulses
-    output logic [BIT_AW:0] end_o
+    // P and the end of the scanned range, or of the session or filler at P,
+    // which is also the end of the window for pulses. Both are loaded here
+    // and held by the controller.
+    input  logic [BIT_AW:0] ptr_i,
+    output logic            ptr_load_o,
+    output logic [BIT_AW:0] ptr_next_o,
+    input  logic [BIT_AW:0] end_i,
+    output logic            end_load_o,
+    output logic [BIT_AW:0] end_next_o
 );
 
   // ===========================================================================
@@ -120,12 +124,8 @@ module cm_fuse_ctrl_seq
   state_e                            state_d;
   cm_fuse_seq_e                      seq_q;
   cm_fuse_seq_e                      seq_d;
-  logic                [  PTR_W-1:0] ptr_q;
-  logic                [  PTR_W-1:0] ptr_d;
-  logic                [  PTR_W-1:0] end_q;
-  logic                [  PTR_W-1:0] end_d;
-  logic                [  LEN_W-1:0] fill_q;
-  logic                [  LEN_W-1:0] fill_d;
+  logic                              ptr_load;
+  logic                              end_load;
   logic                              fill_mode_q;
   logic                              fill_mode_d;
   logic                              abort_q;
@@ -150,7 +150,9 @@ module cm_fuse_ctrl_seq
   // ===========================================================================
   // Pointer adder
   // ===========================================================================
-  // One adder serves every sum: P + 16 unless a state needs another
+  // One adder serves every sum: P + 16 unless a state needs another. P is
+  // loaded from it only, so it also passes the end and zero. The length of
+  // a header is the distance from P to the end.
   logic                [  SUM_W-1:0] add_a;
   logic                [  SUM_W-1:0] add_b;
   logic                              add_sub;
@@ -158,27 +160,48 @@ module cm_fuse_ctrl_seq
   logic                              fits;
   logic                [WORD_AW-1:0] ptr_word;
 
-  assign ptr_word = ptr_q[BIT_AW-1:WORD_BIT_W];
+  assign ptr_word = ptr_i[BIT_AW-1:WORD_BIT_W];
 
   always_comb begin
-    add_a   = SUM_W'(ptr_q);
+    add_a   = SUM_W'(ptr_i);
     add_b   = SUM_W'(HEADER_W);
     add_sub = 1'b0;
     unique case (state_q)
+      ST_LOAD_START: begin
+        add_a = '0;
+        add_b = '0;
+      end
+      ST_MARKER, ST_BODY: begin
+        if ((fill_mode_q || state_q == ST_BODY) && job_result_i == MAC_DONE) begin
+          add_a = SUM_W'(end_i);
+          add_b = '0;
+        end
+      end
+      ST_VOID: begin
+        if (!fail_q) begin
+          add_a = SUM_W'(end_i);
+          add_b = '0;
+        end
+      end
       ST_LOAD_PARSE, ST_LOAD_DEC, ST_READ_BACK: add_b = SUM_W'(header_i.length);
       ST_BLANK_START: add_b = SUM_W'(len_i);
       ST_BLANK: begin
         add_a   = SUM_W'(reach_i);
-        add_b   = SUM_W'(ptr_q);
+        add_b   = SUM_W'(ptr_i);
         add_sub = 1'b1;
       end
-      ST_FILL_END: add_b = SUM_W'(fill_q);
+      ST_FILL_END: add_b = SUM_W'(end_i);
+      ST_ENABLE: begin
+        add_a   = SUM_W'(end_i);
+        add_b   = SUM_W'(ptr_i);
+        add_sub = 1'b1;
+      end
       ST_FILL_FIT: begin
-        add_a = SUM_W'(end_q);
+        add_a = SUM_W'(end_i);
         add_b = SUM_W'(len_i);
       end
-      ST_IDLE, ST_LOAD_START, ST_LOAD_HEAD, ST_LOAD_END, ST_RAW, ST_PGM_START, ST_PGM_LEN,
-          ST_ENABLE, ST_LENGTH, ST_MARKER, ST_BODY, ST_VOID, ST_DISABLE, ST_PGM_END:
+      ST_IDLE, ST_LOAD_HEAD, ST_LOAD_END, ST_RAW, ST_PGM_START, ST_PGM_LEN, ST_LENGTH,
+          ST_DISABLE, ST_PGM_END:
       add_b = SUM_W'(HEADER_W);
     endcase
   end
@@ -227,9 +250,8 @@ module cm_fuse_ctrl_seq
   always_comb begin
     state_d       = state_q;
     seq_d         = seq_q;
-    ptr_d         = ptr_q;
-    end_d         = end_q;
-    fill_d        = fill_q;
+    ptr_load      = 1'b0;
+    end_load      = 1'b0;
     fill_mode_d   = fill_mode_q;
     abort_d       = abort_q || (cmd_i.abort_req && seq_q == SEQ_PROGRAM);
     fail_d        = fail_q;
@@ -288,7 +310,7 @@ module cm_fuse_ctrl_seq
         if (!cap_busy_i) begin
           clear_o     = 1'b1;
           load_start  = 1'b1;
-          ptr_d       = '0;
+          ptr_load    = 1'b1;
           failed_at_d = 1'b0;
           state_d     = ST_LOAD_HEAD;
         end
@@ -318,11 +340,11 @@ module cm_fuse_ctrl_seq
           end else begin
             session = 1'b1;
             if (header_i.void_bit) begin
-              ptr_d   = sum[PTR_W-1:0];
-              state_d = ST_LOAD_HEAD;
+              ptr_load = 1'b1;
+              state_d  = ST_LOAD_HEAD;
             end else if (header_i.length < LEN_W'(MIN_DATA_LEN)) begin
               err_o[ERR_CRC] = 1'b1;
-              ptr_d          = sum[PTR_W-1:0];
+              ptr_load       = 1'b1;
               state_d        = ST_LOAD_HEAD;
             end else begin
               dec_start_d   = 1'b1;
@@ -340,14 +362,14 @@ module cm_fuse_ctrl_seq
             dec_records_d = 1'b1;
           end else if (!dec_records_q) begin
             err_o[ERR_CRC] = 1'b1;
-            ptr_d          = sum[PTR_W-1:0];
+            ptr_load       = 1'b1;
             state_d        = ST_LOAD_HEAD;
           end else if (dec_format_err_i) begin
             err_o[ERR_FORMAT] = 1'b1;
             state_d           = ST_LOAD_END;
           end else begin
-            ptr_d   = sum[PTR_W-1:0];
-            state_d = ST_LOAD_HEAD;
+            ptr_load = 1'b1;
+            state_d  = ST_LOAD_HEAD;
           end
         end
       end
@@ -404,19 +426,20 @@ module cm_fuse_ctrl_seq
           outcome_d         = PGM_REFUSED;
           state_d           = ST_DISABLE;
         end else begin
-          end_d   = sum[PTR_W-1:0];
-          launch  = 1'b1;
-          job     = JOB_BLANK;
-          state_d = ST_BLANK;
+          end_load = 1'b1;
+          launch   = 1'b1;
+          job      = JOB_BLANK;
+          state_d  = ST_BLANK;
         end
       end
 
       // The filler reaches past the last one found and agrees with the ones
-      // already in its own length field
+      // already in its own length field. Its length waits in the end register
+      // for one cycle.
       ST_BLANK: begin
         if (job_done_i && found_i) begin
-          fill_d  = fill_len;
-          state_d = ST_FILL_END;
+          end_load = 1'b1;
+          state_d  = ST_FILL_END;
         end else if (job_done_i) begin
           fill_mode_d  = 1'b0;
           header_start = 1'b1;
@@ -424,8 +447,8 @@ module cm_fuse_ctrl_seq
       end
 
       ST_FILL_END: begin
-        end_d   = sum[PTR_W-1:0];
-        state_d = ST_FILL_FIT;
+        end_load = 1'b1;
+        state_d  = ST_FILL_FIT;
       end
 
       ST_FILL_FIT: begin
@@ -462,9 +485,9 @@ module cm_fuse_ctrl_seq
                 job     = JOB_MARKER;
                 state_d = ST_MARKER;
               end else if (state_q == ST_MARKER && fill_mode_q) begin
-                ptr_d   = end_q;
-                session = 1'b1;
-                state_d = ST_BLANK_START;
+                ptr_load = 1'b1;
+                session  = 1'b1;
+                state_d  = ST_BLANK_START;
               end else if (state_q == ST_MARKER) begin
                 launch       = 1'b1;
                 job          = JOB_BODY;
@@ -473,7 +496,7 @@ module cm_fuse_ctrl_seq
                 state_d      = ST_BODY;
               end else begin
                 clean_o   = 1'b1;
-                ptr_d     = end_q;
+                ptr_load  = 1'b1;
                 session   = 1'b1;
                 records   = records_i;
                 outcome_d = PGM_OK;
@@ -514,7 +537,7 @@ module cm_fuse_ctrl_seq
           job_op_o = MAC_MARGIN;
           state_d  = ST_READ_BACK;
         end else if (job_done_i) begin
-          ptr_d     = end_q;
+          ptr_load  = 1'b1;
           session   = 1'b1;
           outcome_d = PGM_ABORTED;
           state_d   = ST_DISABLE;
@@ -527,8 +550,8 @@ module cm_fuse_ctrl_seq
       ST_READ_BACK: begin
         if (job_done_i) begin
           if (header_ok) begin
-            ptr_d   = sum[PTR_W-1:0];
-            session = 1'b1;
+            ptr_load = 1'b1;
+            session  = 1'b1;
           end else if (header_i.marker == '1 || failed_at_q) begin
             err_o[ERR_CLOSED] = 1'b1;
           end else begin
@@ -575,11 +598,12 @@ module cm_fuse_ctrl_seq
 
     // A scan ends 16 bits past P unless it is a blank check
     if (launch && job == JOB_HEAD) begin
-      end_d = sum[PTR_W-1:0];
+      end_load = 1'b1;
     end
 
-    // A failed header fuse is remembered only while P stays
-    if (ptr_d != ptr_q) begin
+    // A failed header fuse is remembered only while P stays. P moves
+    // whenever it is loaded, except at the load's start.
+    if (ptr_load) begin
       failed_at_d = 1'b0;
     end
   end
@@ -588,9 +612,6 @@ module cm_fuse_ctrl_seq
     if (!rst_ni) begin
       state_q       <= ST_LOAD_START;
       seq_q         <= SEQ_LOAD;
-      ptr_q         <= '0;
-      end_q         <= '0;
-      fill_q        <= '0;
       fill_mode_q   <= 1'b0;
       abort_q       <= 1'b0;
       fail_q        <= 1'b0;
@@ -604,9 +625,6 @@ module cm_fuse_ctrl_seq
     end else begin
       state_q       <= state_d;
       seq_q         <= seq_d;
-      ptr_q         <= ptr_d;
-      end_q         <= end_d;
-      fill_q        <= fill_d;
       fill_mode_q   <= fill_mode_d;
       abort_q       <= abort_d;
       fail_q        <= fail_d;
@@ -644,17 +662,18 @@ module cm_fuse_ctrl_seq
   // ===========================================================================
   assign job_start_o = launch;
   assign job_o = job;
-  assign ptr_o = ptr_q;
-  assign job_length_o = fill_mode_q ? fill_q : len_i[LEN_W-1:0];
+  assign ptr_load_o = ptr_load;
+  assign ptr_next_o = sum[PTR_W-1:0];
+  assign end_load_o = end_load;
+  assign end_next_o = (state_q == ST_BLANK) ? PTR_W'(fill_len) : sum[PTR_W-1:0];
+  assign job_length_o = sum[LEN_W-1:0];
   assign job_void_o = fill_mode_q;
   assign abort_o = abort_q;
-  assign end_o = end_q;
 
   assign len_start_o = len_start_q;
   assign bits_start_o = bits_start_q;
   assign dec_start_o = dec_start_q;
   assign dec_records_o = dec_records_q;
-  assign dec_pos_o = ptr_q[BIT_AW-1:0];
   assign dec_len_o = header_i.length;
 
   assign seq_o = seq_q;
@@ -686,12 +705,12 @@ module cm_fuse_ctrl_seq
   `CM_ASSERT(a_start_idle,
              cmd_i.load_start || cmd_i.program_start || cmd_i.raw_start |-> state_q == ST_IDLE,
              clk_i, rst_ni)
-  `CM_ASSERT(a_pointer_range, ptr_q <= PTR_W'(ARRAY_BITS) && end_q <= PTR_W'(ARRAY_BITS), clk_i,
+  `CM_ASSERT(a_pointer_range, ptr_i <= PTR_W'(ARRAY_BITS) && end_i <= PTR_W'(ARRAY_BITS), clk_i,
              rst_ni)
   `CM_ASSERT(a_pointer_forward, seq_q != SEQ_IDLE && $past(seq_q != SEQ_IDLE && !load_start)
-                                |-> ptr_q >= $past(ptr_q), clk_i, rst_ni)
+                                |-> ptr_i >= $past(ptr_i), clk_i, rst_ni)
   `CM_ASSERT(a_window_order,
-             state_q inside {ST_LENGTH, ST_MARKER, ST_BODY, ST_VOID} |-> ptr_q < end_q, clk_i,
+             state_q inside {ST_LENGTH, ST_MARKER, ST_BODY, ST_VOID} |-> ptr_i < end_i, clk_i,
              rst_ni)
   `CM_ASSERT(a_room_for_header, launch && job == JOB_HEAD |-> fits, clk_i, rst_ni)
   `CM_ASSERT(a_filler_inside, blank_found |-> sum <= SUM_W'(len_i) && sum != '0, clk_i, rst_ni)
@@ -701,6 +720,9 @@ module cm_fuse_ctrl_seq
   `CM_ASSERT(a_session_held,
              seq_q == SEQ_PROGRAM && !(state_q inside {ST_PGM_START, ST_PGM_LEN}) |-> $stable
              ({len_i, records_i}), clk_i, rst_ni)
+  `CM_ASSERT(a_session_length,
+             launch && job == JOB_LENGTH && !fill_mode_q |-> job_length_o == len_i[LEN_W-1:0],
+             clk_i, rst_ni)
   `CM_ASSERT(a_enable_at_header, launch && job_op_o == MAC_ENABLE |-> !abort_q, clk_i, rst_ni)
   `CM_ASSERT(a_job_in_sequence, launch |-> seq_d != SEQ_IDLE, clk_i, rst_ni)
   `CM_ASSERT(a_dec_in_load, dec_start_o |-> state_q == ST_LOAD_DEC, clk_i, rst_ni)

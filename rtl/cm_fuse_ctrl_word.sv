@@ -58,45 +58,48 @@ module cm_fuse_ctrl_word
   // ===========================================================================
   localparam int unsigned PTR_W = BIT_AW + 1;
   localparam int unsigned WINDOW_W = HEADER_W + WORD_W;
+  localparam int unsigned JOB_PARAM_W = $bits(cm_fuse_job_e) + $bits(cm_fuse_mac_op_e);
 
   // ===========================================================================
   // Job registers
   // ===========================================================================
   // The window holds the first three words of a scan, shifted down by P's
   // bit position one bit per cycle after the last read, so the header at P
-  // ends at its bottom. A header job shifts its bits up to P's position the
-  // same way and then programs them word by word. A body job gathers its
-  // current word at the bottom.
-  logic                                 busy_q;
-  logic                                 busy_d;
-  cm_fuse_job_e                         job_q;
-  cm_fuse_mac_op_e                      op_q;
-  logic                [   WORD_AW-1:0] word_q;
-  logic                [   WORD_AW-1:0] word_d;
-  logic                                 first_q;
-  logic                                 first_d;
-  logic                [           1:0] count_q;
-  logic                [           1:0] count_d;
-  logic                                 found_q;
-  logic                                 found_d;
-  logic                [     PTR_W-1:0] reach_q;
-  logic                [     PTR_W-1:0] reach_d;
-  logic                [  WINDOW_W-1:0] window_q;
-  logic                [  WINDOW_W-1:0] window_d;
-  logic                [WORD_BIT_W-1:0] bit_q;
-  logic                [WORD_BIT_W-1:0] bit_d;
-  logic                                 full_q;
-  logic                                 full_d;
-  logic                                 align_q;
-  logic                                 align_d;
-  logic                                 last_q;
-  logic                                 last_d;
-  logic                                 op_busy_q;
-  logic                                 req_hold_q;
-  logic                                 done_q;
-  logic                                 done_d;
-  cm_fuse_mac_result_e                  result_q;
-  cm_fuse_mac_result_e                  result_d;
+  // ends at its bottom. No header reaches the top bit of the third word,
+  // which stays zero. A header job starts with its bits seven places up,
+  // shifts them down the same way to P's position and then programs them
+  // word by word. A body job gathers its current word at the bottom.
+  logic                                  busy_q;
+  logic                                  busy_d;
+  cm_fuse_job_e                          job_q;
+  cm_fuse_mac_op_e                       op_q;
+  logic                [JOB_PARAM_W-1:0] job_param_q;
+  logic                [    WORD_AW-1:0] word_q;
+  logic                [    WORD_AW-1:0] word_d;
+  logic                                  first_q;
+  logic                                  first_d;
+  logic                [            1:0] count_q;
+  logic                [            1:0] count_d;
+  logic                                  found_q;
+  logic                                  found_d;
+  logic                [      PTR_W-1:0] reach_q;
+  logic                                  reach_load;
+  logic                [   WINDOW_W-1:0] window_q;
+  logic                [   WINDOW_W-1:0] window_d;
+  logic                [ WORD_BIT_W-1:0] bit_q;
+  logic                [ WORD_BIT_W-1:0] bit_d;
+  logic                                  full_q;
+  logic                                  full_d;
+  logic                                  align_q;
+  logic                                  align_d;
+  logic                                  last_q;
+  logic                                  last_d;
+  logic                                  op_busy_q;
+  logic                                  req_hold_q;
+  logic                                  done_q;
+  logic                                  done_d;
+  cm_fuse_mac_result_e                   result_q;
+  cm_fuse_mac_result_e                   result_d;
 
   // ===========================================================================
   // Scan masks
@@ -104,13 +107,13 @@ module cm_fuse_ctrl_word
   // A scan starts at P's bit position in its first word and ends before the
   // end of the range. A word is the last one when the next word starts at or
   // past the end.
-  logic                [     WORD_AW:0] word_next;
-  logic                                 scan_last;
-  logic                [    WORD_W-1:0] lo_mask;
-  logic                [    WORD_W-1:0] hi_mask;
-  logic                [    WORD_W-1:0] scan_bits;
-  logic                [WORD_BIT_W-1:0] top_bit;
-  logic                [     PTR_W-1:0] scan_reach;
+  logic                [      WORD_AW:0] word_next;
+  logic                                  scan_last;
+  logic                [     WORD_W-1:0] lo_mask;
+  logic                [     WORD_W-1:0] hi_mask;
+  logic                [     WORD_W-1:0] scan_bits;
+  logic                [ WORD_BIT_W-1:0] top_bit;
+  logic                [      PTR_W-1:0] scan_reach;
 
   assign word_next = {1'b0, word_q} + 1'b1;
   assign scan_last = {word_next, WORD_BIT_W'(0)} >= end_i;
@@ -138,6 +141,9 @@ module cm_fuse_ctrl_word
   // Void and length bits first, the marker last, so a header cut short never
   // shows a full marker over a wrong length
   logic [HEADER_W-1:0] job_bits;
+  logic                header_job;
+
+  assign header_job = job_i inside {JOB_LENGTH, JOB_MARKER, JOB_VOID};
 
   always_comb begin
     job_bits = '0;
@@ -163,24 +169,24 @@ module cm_fuse_ctrl_word
   assign own_done = mac_done_i && op_busy_q;
 
   always_comb begin
-    busy_d    = busy_q;
-    word_d    = word_q;
-    first_d   = first_q;
-    count_d   = count_q;
-    found_d   = found_q;
-    reach_d   = reach_q;
-    window_d  = window_q;
-    bit_d     = bit_q;
-    full_d    = full_q;
-    align_d   = align_q;
-    last_d    = last_q;
-    result_d  = MAC_DONE;
-    own_req   = 1'b0;
-    own_op    = MAC_PROGRAM;
-    stop      = 1'b0;
-    bit_ready = 1'b0;
-    finish    = 1'b0;
-    next_word = 1'b0;
+    busy_d     = busy_q;
+    word_d     = word_q;
+    first_d    = first_q;
+    count_d    = count_q;
+    found_d    = found_q;
+    reach_load = 1'b0;
+    window_d   = window_q;
+    bit_d      = bit_q;
+    full_d     = full_q;
+    align_d    = align_q;
+    last_d     = last_q;
+    result_d   = MAC_DONE;
+    own_req    = 1'b0;
+    own_op     = MAC_PROGRAM;
+    stop       = 1'b0;
+    bit_ready  = 1'b0;
+    finish     = 1'b0;
+    next_word  = 1'b0;
 
     if (busy_q) begin
       unique case (job_q)
@@ -198,15 +204,15 @@ module cm_fuse_ctrl_word
             unique case (count_q)
               2'd0: window_d[0*WORD_W+:WORD_W] = mac_rdata_i;
               2'd1: window_d[1*WORD_W+:WORD_W] = mac_rdata_i;
-              2'd2: window_d[2*WORD_W+:WORD_W] = mac_rdata_i;
+              2'd2: window_d[2*WORD_W+:WORD_W-1] = mac_rdata_i[WORD_W-2:0];
               2'd3: window_d = window_q;
             endcase
             count_d = count_q + 2'(count_q != '1);
             first_d = 1'b0;
             word_d  = word_next[WORD_AW-1:0];
             if (scan_bits != '0) begin
-              found_d = 1'b1;
-              reach_d = scan_reach;
+              found_d    = 1'b1;
+              reach_load = 1'b1;
             end
             if (scan_last) begin
               align_d = bit_q != '0;
@@ -218,7 +224,7 @@ module cm_fuse_ctrl_word
         // A header that has begun is always finished
         JOB_LENGTH, JOB_MARKER, JOB_VOID: begin
           if (align_q) begin
-            window_d = window_q << 1;
+            window_d = window_q >> 1;
             bit_d    = bit_q - 1'b1;
             align_d  = bit_q != WORD_BIT_W'(1'b1);
           end else if (!op_busy_q) begin
@@ -298,10 +304,10 @@ module cm_fuse_ctrl_word
       first_d  = 1'b1;
       count_d  = '0;
       found_d  = 1'b0;
-      window_d = WINDOW_W'(job_bits);
-      bit_d    = offset_i;
+      window_d = {1'b0, job_bits, (WORD_W - 1)'(0)};
+      bit_d    = header_job ? ~offset_i : offset_i;
       full_d   = 1'b0;
-      align_d  = job_i inside {JOB_LENGTH, JOB_MARKER, JOB_VOID} && offset_i != '0;
+      align_d  = header_job && offset_i != '1;
       last_d   = 1'b0;
     end
   end
@@ -315,7 +321,6 @@ module cm_fuse_ctrl_word
       first_q  <= 1'b0;
       count_q  <= '0;
       found_q  <= 1'b0;
-      reach_q  <= '0;
       window_q <= '0;
       bit_q    <= '0;
       full_q   <= 1'b0;
@@ -329,7 +334,6 @@ module cm_fuse_ctrl_word
       first_q  <= first_d;
       count_q  <= count_d;
       found_q  <= found_d;
-      reach_q  <= reach_d;
       window_q <= window_d;
       bit_q    <= bit_d;
       full_q   <= full_d;
@@ -340,16 +344,32 @@ module cm_fuse_ctrl_word
     end
   end
 
-  // Parameters of the job, taken at its start
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_q <= JOB_HEAD;
-      op_q  <= MAC_READ;
-    end else if (start_i) begin
-      job_q <= job_i;
-      op_q  <= op_i;
-    end
-  end
+  // Parameters of the job, taken at its start, and the reach of a scan.
+  // Each clock gate also opens in reset, since a reset that is low from time
+  // zero reaches a gated flop only at a clock edge.
+  cm_gated_reg #(
+      .WIDTH      (JOB_PARAM_W),
+      .RESET_VALUE({JOB_HEAD, MAC_READ})
+  ) u_job (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (start_i || !rst_ni),
+      .d_i   ({job_i, op_i}),
+      .q_o   (job_param_q)
+  );
+
+  assign job_q = cm_fuse_job_e'(job_param_q[$bits(cm_fuse_mac_op_e)+:$bits(cm_fuse_job_e)]);
+  assign op_q  = cm_fuse_mac_op_e'(job_param_q[$bits(cm_fuse_mac_op_e)-1:0]);
+
+  cm_gated_reg #(
+      .WIDTH(PTR_W)
+  ) u_reach (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (reach_load || !rst_ni),
+      .d_i   (scan_reach),
+      .q_o   (reach_q)
+  );
 
   // A request not yet taken is held, so an abort never withdraws it
   always_ff @(posedge clk_i or negedge rst_ni) begin
