@@ -1,5 +1,5 @@
 # =============================================================================
-# formal.mk : SymbiYosys proofs of the CAM, exporter and register file
+# formal.mk : SymbiYosys proofs of the CAM, exporter, register file and fuse controller
 # =============================================================================
 
 FORMAL_DIR    := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
@@ -14,7 +14,13 @@ FORMAL_PROOFS := cm_cam:queue \
                  cm_exp:framing \
                  cm_exp:progress \
                  cm_exp:reach \
-                 cm_rf:equiv
+                 cm_rf:equiv \
+                 cm_fuse_mac:safety \
+                 cm_fuse_mac:reach \
+                 cm_fuse_top:range \
+                 cm_fuse_top:range_nowrap \
+                 cm_fuse_top:load \
+                 cm_fuse_top:reach
 
 FORMAL_NAMES   = $(subst :,_,$(FORMAL_PROOFS))
 FORMAL_RESULTS = $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_NAMES)))

@@ -17,6 +17,9 @@ FUSE_TESTS   ?=
 FUSE_RTL_SRC  = $(addprefix $(FUSE_RTL_DIR)/,$(shell awk '!/^[[:space:]]*(\#|\/\/|\+)/ && NF && !seen[$$1]++ \
                   { print $$1 }' $(FUSE_RTL_DIR)/cm_fuse_top.f 2>/dev/null))
 FUSE_TB_SRC  := $(FUSE_DIR)/tb/cm_fuse_tb_top.sv
+# Checkers of the formal proofs, bound into the macro sequencer and the top
+FUSE_TB_SRC  += $(addprefix $(FUSE_DIR)/../formal/,cm_fuse_mac_props.sv cm_fuse_mac_bind.sv \
+                  cm_fuse_top_props.sv cm_fuse_top_bind.sv)
 
 FUSE_MODEL_SRC = $(wildcard $(FUSE_DIR)/model/cm_fuse_model.cpp) \
                  $(wildcard $(FUSE_DIR)/cpp/cm_fuse_macro.cpp)

@@ -25,7 +25,7 @@ SYS_RTL_SRC   = $(addprefix $(SYS_RTL_DIR)/,$(shell awk '!/^[[:space:]]*(\#|\/\/
                   { print $$1 }' $(SYS_RTL_LIST) 2>/dev/null))
 
 # The MBIST bench's collar chain and macro shells, and its checkers of the
-# formal proofs bound into the CAM and exporter
+# formal proofs bound into the CAM, exporter and fuse controller
 SYS_TB_SRC   := $(SYS_DV_DIR)/tb/cm_tb_cfg_pkg.sv \
                 $(SYS_DV_DIR)/tb/cm_tb_macro.sv \
                 $(SYS_DV_DIR)/tb/cm_tb_chain.sv \
@@ -33,6 +33,10 @@ SYS_TB_SRC   := $(SYS_DV_DIR)/tb/cm_tb_cfg_pkg.sv \
                 $(SYS_DV_DIR)/formal/cm_cam_bind.sv \
                 $(SYS_DV_DIR)/formal/cm_exp_props.sv \
                 $(SYS_DV_DIR)/formal/cm_exp_bind.sv \
+                $(SYS_DV_DIR)/formal/cm_fuse_mac_props.sv \
+                $(SYS_DV_DIR)/formal/cm_fuse_mac_bind.sv \
+                $(SYS_DV_DIR)/formal/cm_fuse_top_props.sv \
+                $(SYS_DV_DIR)/formal/cm_fuse_top_bind.sv \
                 $(SYS_DIR)/cm_sys_tb_top.sv
 
 # The MBIST's macro model, tables and reference model; the fuse macro and
