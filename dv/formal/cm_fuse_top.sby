@@ -3,7 +3,8 @@
 # =============================================================================
 
 # The controller runs with a 64-bit array, a read strobe of 1 cycle and
-# pulse, setup and hold of 2. The macro's read data and supply are free.
+# pulse, setup and hold of 2. The macro's read data and supply are free,
+# except that the load proof reads any fixed fuse contents.
 #
 # The range proof and its reach cut the encoder, decoder, image and
 # distributor loose: their outputs are free in every cycle, which covers any
@@ -37,7 +38,7 @@ load: mode bmc
 load: depth 352
 reach: mode cover
 reach: depth 70
-timeout 900
+timeout 720
 
 [engines]
 range: abc pdr

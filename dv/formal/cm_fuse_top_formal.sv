@@ -69,7 +69,8 @@ module cm_fuse_top_formal
   // ===========================================================================
   // Environment
   // ===========================================================================
-  // Everything else is free in every cycle, the macro's read data included
+  // Everything else is free in every cycle, the macro's read data included,
+  // except in the load environment
   if (LOAD_ONLY) begin : g_load_only
     m_ready :
     assume property (@(posedge clk_i) rep_ready_i);
@@ -79,6 +80,23 @@ module cm_fuse_top_formal
 
     m_no_request :
     assume property (@(posedge clk_i) !dist_req_i);
+
+    // Any fuse contents, fixed for the run; the macro drives the word of
+    // the last strobe. The fuses are a flop without reset that keeps its
+    // free initial value.
+    logic [ARRAY_BITS-1:0] fuses;
+    logic [    BIT_AW-1:0] read_addr_q;
+
+    always_ff @(posedge clk_i) begin
+      fuses <= fuses;
+      if (fuse_read_o) begin
+        read_addr_q <= fuse_addr_o;
+      end
+    end
+
+    m_contents :
+    assume property (@(posedge clk_i)
+      fuse_rdata_i == fuses[{read_addr_q[BIT_AW-1:WORD_BIT_W], 3'b000}+:WORD_W]);
 
     m_load_writes :
     assume property (@(posedge clk_i)
