@@ -179,8 +179,14 @@ def read_exclusions(path, rtl, blocks):
             fail(f"{where}: no file {name} in the RTL")
         if not any(name in block.files for block in blocks):
             fail(f"{where}: {name} is in no block")
-        span = exclusion_span(where, os.path.join(rtl, name), match.group(2))
-        exclusions.append((where, name, match.group(2), span))
+        field = match.group(2)
+        if field.startswith("cover:"):
+            if not any(point == field[6:] for _, point, _ in declared_covers(rtl, [name])):
+                fail(f"{where}: no cover point {field[6:]} in {name}")
+            span = None
+        else:
+            span = exclusion_span(where, os.path.join(rtl, name), field)
+        exclusions.append((where, name, field, span))
     return exclusions
 
 
@@ -188,7 +194,7 @@ def apply_exclusions(exclusions, block, lines, arms):
     """Take away the never reached lines and arms of each range of the block"""
     taken, used = [], set()
     for where, name, field, span in exclusions:
-        if name not in block.files:
+        if name not in block.files or span is None:
             continue
         if name not in lines:
             fail(f"{where}: no section for {name} in the coverage data of block {block.name}")
@@ -245,14 +251,21 @@ def report_block(args, block, exclusions, errors):
         if total == 0 or percent < args.min:
             errors.append(f"{block.name}: {title} coverage {percent:.1f}% is under {args.min:g}%")
 
-    declared = declared_covers(rtl, block.files)
-    missed = []
-    for name, point, line in declared:
+    # A cover point that no input sequence reaches is excluded by name
+    excluded = {(name, field[6:]): where for where, name, field, span in exclusions
+                if span is None and name in block.files}
+    declared, missed = [], []
+    for name, point, line in declared_covers(rtl, block.files):
         if (name, point) not in covers:
             errors.append(f"{block.name}: cover point {name}:{line} {point} is in no instrumented build")
+        elif covers[(name, point)] == 0 and (name, point) in excluded:
+            used.add(excluded[(name, point)])
+            taken.append(f"  {name} cover:{point}: never hit, excluded")
+            continue
         elif covers[(name, point)] == 0:
             missed.append(f"{name}:{line} {point}")
             errors.append(f"{block.name}: cover point {name}:{line} {point} was never hit")
+        declared.append((name, point, line))
     hit = len(declared) - len(missed) - sum(1 for d in declared if (d[0], d[1]) not in covers)
     figures.append(f"cover points {hit}/{len(declared)}")
     print(f"  Cover points {hit:>5} of {len(declared)}")
