@@ -509,6 +509,9 @@ module cm_fuse_ctrl
   `CM_ASSERT(a_session_valid, enc_len_done_i |-> (enc_session_i & ~valid_i) == '0, clk_i, rst_ni)
   `CM_ASSERT(a_enable_in_program, mac_pgm_on_i |-> seq == SEQ_PROGRAM, clk_i, rst_ni)
 
+  // A pulse decided in a cycle of the body with ABORT in force is never given
+  `CM_ASSERT(a_abort_stops_pulses, $past(abort && body) |-> !mac_ev_pulse_i, clk_i, rst_ni)
+
   // Capture refused during the read passes and program
   `CM_ASSERT(a_no_capture_in_seq,
              seq inside {SEQ_LOAD, SEQ_PROGRAM} |-> !cap_valid_o && !sig_ready_o, clk_i, rst_ni)

@@ -232,6 +232,7 @@ module cm_fuse_ctrl_seq
   // ===========================================================================
   // Sequencer
   // ===========================================================================
+  logic               abort;
   logic               launch;
   cm_fuse_job_e       job;
   logic               pend_load;
@@ -247,13 +248,17 @@ module cm_fuse_ctrl_seq
   // A header counts as a session when the load would skip it by its length
   assign header_ok = header_i.marker == '1 && header_i.length >= LEN_W'(MIN_LEN) && fits;
 
+  // ABORT acts from the cycle its command pulse arrives, which is the last
+  // cycle that can still keep the next pulse or header start
+  assign abort = abort_q || (cmd_i.abort_req && seq_q == SEQ_PROGRAM);
+
   always_comb begin
     state_d       = state_q;
     seq_d         = seq_q;
     ptr_load      = 1'b0;
     end_load      = 1'b0;
     fill_mode_d   = fill_mode_q;
-    abort_d       = abort_q || (cmd_i.abort_req && seq_q == SEQ_PROGRAM);
+    abort_d       = abort;
     fail_d        = fail_q;
     header_fail_d = header_fail_q;
     failed_at_d   = failed_at_q;
@@ -464,7 +469,7 @@ module cm_fuse_ctrl_seq
 
       // An abort in the setup still ends before the header's first word
       ST_ENABLE: begin
-        if (job_done_i && abort_q) begin
+        if (job_done_i && abort) begin
           outcome_d = PGM_ABORTED;
           state_d   = ST_DISABLE;
         end else if (job_done_i) begin
@@ -474,8 +479,9 @@ module cm_fuse_ctrl_seq
         end
       end
 
-      // A verified session header goes on to the body even after an abort,
-      // which then stops before the body's next pulse
+      // A header goes on to its end once its first word operation is asked
+      // for, and a verified session header on to the body, which an abort
+      // stops before its next pulse
       ST_LENGTH, ST_MARKER, ST_BODY: begin
         if (job_done_i) begin
           unique case (job_result_i)
@@ -520,10 +526,16 @@ module cm_fuse_ctrl_seq
               job_op_o             = MAC_MARGIN;
               state_d              = ST_READ_BACK;
             end
+            // A length job stopped before its first word leaves no pulse
             MAC_STOPPED: begin
-              launch  = 1'b1;
-              job     = JOB_VOID;
-              state_d = ST_VOID;
+              if (state_q == ST_LENGTH) begin
+                outcome_d = PGM_ABORTED;
+                state_d   = ST_DISABLE;
+              end else begin
+                launch  = 1'b1;
+                job     = JOB_VOID;
+                state_d = ST_VOID;
+              end
             end
           endcase
         end
@@ -579,7 +591,7 @@ module cm_fuse_ctrl_seq
 
     // A header starts with program enable, unless an abort ends the sequence
     // there
-    if (header_start && abort_q) begin
+    if (header_start && abort) begin
       outcome_d = PGM_ABORTED;
       state_d   = ST_DISABLE;
     end else if (header_start) begin
@@ -668,7 +680,7 @@ module cm_fuse_ctrl_seq
   assign end_next_o = (state_q == ST_BLANK) ? PTR_W'(fill_len) : sum[PTR_W-1:0];
   assign job_length_o = sum[LEN_W-1:0];
   assign job_void_o = fill_mode_q;
-  assign abort_o = abort_q;
+  assign abort_o = abort;
 
   assign len_start_o = len_start_q;
   assign bits_start_o = bits_start_q;
@@ -723,7 +735,8 @@ module cm_fuse_ctrl_seq
   `CM_ASSERT(a_session_length,
              launch && job == JOB_LENGTH && !fill_mode_q |-> job_length_o == len_i[LEN_W-1:0],
              clk_i, rst_ni)
-  `CM_ASSERT(a_enable_at_header, launch && job_op_o == MAC_ENABLE |-> !abort_q, clk_i, rst_ni)
+  `CM_ASSERT(a_enable_at_header, launch && job_op_o == MAC_ENABLE |-> !abort, clk_i, rst_ni)
+  `CM_ASSERT(a_header_unaborted, launch && job == JOB_LENGTH |-> !abort, clk_i, rst_ni)
   `CM_ASSERT(a_job_in_sequence, launch |-> seq_d != SEQ_IDLE, clk_i, rst_ni)
   `CM_ASSERT(a_dec_in_load, dec_start_o |-> state_q == ST_LOAD_DEC, clk_i, rst_ni)
   `CM_ASSERT(a_result_set, program_end |-> outcome_q != PGM_NONE, clk_i, rst_ni)
@@ -743,7 +756,9 @@ module cm_fuse_ctrl_seq
       c_filler_superset,
       state_q == ST_BLANK && job_done_i && found_i && fill_len != (reach_len | header_i.length),
       clk_i, rst_ni)
-  `CM_COVER(c_abort_at_header, header_start && abort_q, clk_i, rst_ni)
+  `CM_COVER(c_abort_at_header, header_start && abort, clk_i, rst_ni)
+  `CM_COVER(c_abort_at_setup_end, state_q == ST_ENABLE && job_done_i && !abort_q && abort, clk_i,
+            rst_ni)
   `CM_COVER(c_abort_voids, state_q == ST_VOID && !fail_q, clk_i, rst_ni)
   `CM_COVER(c_abort_passed,
             state_q == ST_BODY && job_done_i && job_result_i == MAC_DONE && abort_q, clk_i, rst_ni)

@@ -165,8 +165,10 @@ module cm_fuse_ctrl_word
   logic            bit_ready;
   logic            finish;
   logic            next_word;
+  logic            header_open;
 
-  assign own_done = mac_done_i && op_busy_q;
+  assign own_done    = mac_done_i && op_busy_q;
+  assign header_open = job_q == JOB_LENGTH && first_q && !req_hold_q;
 
   always_comb begin
     busy_d     = busy_q;
@@ -221,7 +223,9 @@ module cm_fuse_ctrl_word
           end
         end
 
-        // A header that has begun is always finished
+        // A header that has begun is always finished. A header starts with
+        // the first word operation of its length job, and until then an
+        // abort still ends the sequence without a pulse.
         JOB_LENGTH, JOB_MARKER, JOB_VOID: begin
           if (align_q) begin
             window_d = window_q >> 1;
@@ -232,8 +236,12 @@ module cm_fuse_ctrl_word
               finish = 1'b1;
             end else if (window_q[WORD_W-1:0] == '0) begin
               next_word = 1'b1;
+            end else if (header_open && abort_i) begin
+              finish   = 1'b1;
+              result_d = MAC_STOPPED;
             end else begin
               own_req = 1'b1;
+              first_d = first_q && !mac_req_ready_i;
             end
           end
           if (own_done) begin
@@ -423,8 +431,10 @@ module cm_fuse_ctrl_word
   `CM_ASSERT(a_align_offset, align_q |-> bit_q != '0, clk_i, rst_ni)
   `CM_ASSERT(a_header_unstopped, busy_q && job_q != JOB_BODY |-> !mac_stop_o, clk_i, rst_ni)
   `CM_ASSERT(a_bits_in_body, enc_bit_ready_o |-> body_o && !full_q, clk_i, rst_ni)
-  `CM_ASSERT(a_stopped_in_body, done_d && result_d == MAC_STOPPED |-> job_q == JOB_BODY, clk_i,
-             rst_ni)
+  `CM_ASSERT(a_stopped_in_body,
+             done_d && result_d == MAC_STOPPED |-> job_q == JOB_BODY || header_open,
+             clk_i, rst_ni)
+  `CM_ASSERT(a_header_start_unaborted, mac_req_valid_o && header_open |-> !abort_i, clk_i, rst_ni)
 
   `CM_ASSERT_KNOWN(a_valid_known, mac_req_valid_o, clk_i, rst_ni)
   `CM_ASSERT_KNOWN(a_done_known, done_o, clk_i, rst_ni)
@@ -432,7 +442,9 @@ module cm_fuse_ctrl_word
 
   `CM_COVER(c_head_aligned, done_d && job_q == JOB_HEAD && bit_q == WORD_BIT_W'(1'b1), clk_i,
             rst_ni)
-  `CM_COVER(c_body_stopped, done_d && result_d == MAC_STOPPED, clk_i, rst_ni)
+  `CM_COVER(c_body_stopped, done_d && result_d == MAC_STOPPED && job_q == JOB_BODY, clk_i, rst_ni)
+  `CM_COVER(c_header_stopped, done_d && result_d == MAC_STOPPED && job_q == JOB_LENGTH, clk_i,
+            rst_ni)
   `CM_COVER(c_body_passes_abort, busy_q && job_q == JOB_BODY && abort_i && next_word && !own_done,
             clk_i, rst_ni)
   `CM_COVER(c_empty_word, busy_q && next_word && !own_done, clk_i, rst_ni)
