@@ -192,9 +192,10 @@ module cm_fuse_ctrl_word
 
     if (busy_q) begin
       unique case (job_q)
-        // Scans keep the first three words and the reach of the ones found
+        // Scans keep the first three words and the reach of the ones found.
+        // The next word's read goes out in the cycle the last one is done.
         JOB_HEAD, JOB_BLANK: begin
-          own_req = !op_busy_q && !align_q;
+          own_req = (!op_busy_q || (own_done && !scan_last)) && !align_q;
           own_op  = op_q;
           if (align_q) begin
             window_d = window_q >> 1;
@@ -385,7 +386,7 @@ module cm_fuse_ctrl_word
       op_busy_q  <= 1'b0;
       req_hold_q <= 1'b0;
     end else begin
-      op_busy_q  <= (op_busy_q || (own_req && mac_req_ready_i)) && !own_done;
+      op_busy_q  <= (op_busy_q && !own_done) || (own_req && mac_req_ready_i);
       req_hold_q <= own_req && !mac_req_ready_i;
     end
   end
@@ -403,7 +404,7 @@ module cm_fuse_ctrl_word
 
   assign mac_req_valid_o = own_req;
   assign mac_req_op_o    = own_op;
-  assign mac_req_word_o  = word_q;
+  assign mac_req_word_o  = own_done ? word_next[WORD_AW-1:0] : word_q;
   assign mac_req_mask_o  = window_q[WORD_W-1:0];
   assign mac_stop_o      = stop;
 
@@ -420,6 +421,8 @@ module cm_fuse_ctrl_word
                        mac_req_op_o, mac_req_word_o, mac_req_mask_o}, clk_i, rst_ni)
   `CM_ASSERT(a_start_idle, start_i |-> !busy_q, clk_i, rst_ni)
   `CM_ASSERT(a_done_own, mac_done_i |-> op_busy_q, clk_i, rst_ni)
+  `CM_ASSERT(a_one_operation, mac_req_valid_o && op_busy_q |-> own_done && mac_req_ready_i, clk_i,
+             rst_ni)
   `CM_ASSERT(a_request_busy, mac_req_valid_o |-> busy_q && !align_q, clk_i, rst_ni)
   `CM_ASSERT(a_done_after_busy, done_o |-> !busy_q && !op_busy_q, clk_i, rst_ni)
   `CM_ASSERT(a_scan_ops,
@@ -448,5 +451,6 @@ module cm_fuse_ctrl_word
   `CM_COVER(c_body_passes_abort, busy_q && job_q == JOB_BODY && abort_i && next_word && !own_done,
             clk_i, rst_ni)
   `CM_COVER(c_empty_word, busy_q && next_word && !own_done, clk_i, rst_ni)
+  `CM_COVER(c_scan_back_to_back, own_done && own_req && mac_req_ready_i, clk_i, rst_ni)
 
 endmodule

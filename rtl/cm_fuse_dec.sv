@@ -99,19 +99,27 @@ module cm_fuse_dec
   logic                  in_bit;
   logic                  rd_take;
   logic                  short;
+  logic                  rd_again;
 
   // The pass reads while the bits left run past the buffered word, which
   // consumption does not change. A read asked for before the pass stopped is
   // still given to the sequencer.
   assign short = word_valid_q ? (LEN_W + 1)'(left_q) + (LEN_W + 1)'(index_q) > (LEN_W + 1)'(WORD_W)
                               : left_q != '0;
-  assign rd_valid_o = busy_q && !pending_q && !next_valid_q && short && (!stop_q || hold_q);
+  assign rd_valid_o = busy_q && (rd_again || (!pending_q && !next_valid_q && short && (!stop_q || hold_q)));
   assign rd_word_o = rd_word_q;
   assign rd_take = rd_valid_o && rd_ready_i;
   assign in_bit = word_q[index_q];
   assign word_used = take && index_q == WORD_BIT_W'(WORD_W - 1);
   assign next_load = rd_done_i && word_valid_q && !word_used;
   assign word_load = rd_done_i && !next_load;
+
+  // The next read goes out in the cycle the last is done when the word read
+  // goes to the front of the buffer and the bits left run past it. The macro
+  // sequencer is idle then and takes it at once.
+  assign rd_again = rd_done_i && word_load && !stop_q
+                 && (word_used ? left_q > LEN_W'(WORD_W + 1)
+                               : (LEN_W + 1)'(left_q) + (LEN_W + 1)'(index_q) > (LEN_W + 1)'(WORD_W));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -531,7 +539,9 @@ module cm_fuse_dec
              rd_valid_o |-> read_bit < end_bit_q && read_bit + (BIT_AW + 1)'(WORD_W) > first_bit_q,
              clk_i, rst_ni)
   `CM_ASSERT(a_done_expected, rd_done_i |-> pending_q, clk_i, rst_ni)
-  `CM_ASSERT(a_one_outstanding, pending_q |-> !rd_valid_o && !next_valid_q, clk_i, rst_ni)
+  `CM_ASSERT(a_one_outstanding, pending_q |-> (!rd_valid_o || rd_done_i) && !next_valid_q, clk_i,
+             rst_ni)
+  `CM_ASSERT(a_read_again_taken, rd_again |-> rd_ready_i, clk_i, rst_ni)
   `CM_ASSERT(a_buffer_order, next_valid_q |-> word_valid_q, clk_i, rst_ni)
   `CM_ASSERT(a_idle_quiet, !busy_q |-> !rd_valid_o && !pending_q, clk_i, rst_ni)
   `CM_ASSERT(a_all_read, done_o && !format_err_o |-> fetch_q == '0, clk_i, rst_ni)
@@ -552,6 +562,8 @@ module cm_fuse_dec
   `CM_ASSERT_KNOWN(a_bit_known, take && in_bit, clk_i, rst_ni)
   `CM_COVER(c_wait_data, busy_q && !stop_q && left_q != '0 && !word_valid_q, clk_i, rst_ni)
   `CM_COVER(c_both_words, next_valid_q, clk_i, rst_ni)
+  `CM_COVER(c_read_again, rd_again, clk_i, rst_ni)
+  `CM_COVER(c_read_again_word_used, rd_again && word_used, clk_i, rst_ni)
   `CM_COVER(c_drain_read, stop_q && pending_q, clk_i, rst_ni)
   `CM_COVER(c_absent, finish && fail && field_q == FLD_MASK, clk_i, rst_ni)
   `CM_COVER(c_into_crc, finish && fail && field_q != FLD_MASK, clk_i, rst_ni)
