@@ -435,8 +435,7 @@ module cm_fuse_ctrl_word
   `CM_ASSERT(a_header_unstopped, busy_q && job_q != JOB_BODY |-> !mac_stop_o, clk_i, rst_ni)
   `CM_ASSERT(a_bits_in_body, enc_bit_ready_o |-> body_o && !full_q, clk_i, rst_ni)
   `CM_ASSERT(a_stopped_in_body,
-             done_d && result_d == MAC_STOPPED |-> job_q == JOB_BODY || header_open,
-             clk_i, rst_ni)
+             done_d && result_d == MAC_STOPPED |-> job_q == JOB_BODY || header_open, clk_i, rst_ni)
   `CM_ASSERT(a_header_start_unaborted, mac_req_valid_o && header_open |-> !abort_i, clk_i, rst_ni)
 
   `CM_ASSERT_KNOWN(a_valid_known, mac_req_valid_o, clk_i, rst_ni)
