@@ -100,13 +100,15 @@ module cm_fuse_dec
   logic                  rd_take;
   logic                  short;
   logic                  rd_again;
+  logic [       LEN_W:0] span;
 
   // The pass reads while the bits left run past the buffered word, which
   // consumption does not change. A read asked for before the pass stopped is
   // still given to the sequencer.
-  assign short = word_valid_q ? (LEN_W + 1)'(left_q) + (LEN_W + 1)'(index_q) > (LEN_W + 1)'(WORD_W)
-                              : left_q != '0;
-  assign rd_valid_o = busy_q && (rd_again || (!pending_q && !next_valid_q && short && (!stop_q || hold_q)));
+  assign span = (LEN_W + 1)'(left_q) + (LEN_W + 1)'(index_q);
+  assign short = word_valid_q ? span > (LEN_W + 1)'(WORD_W) : left_q != '0;
+  assign rd_valid_o = busy_q
+                   && (rd_again || (!pending_q && !next_valid_q && short && (!stop_q || hold_q)));
   assign rd_word_o = rd_word_q;
   assign rd_take = rd_valid_o && rd_ready_i;
   assign in_bit = word_q[index_q];
@@ -118,8 +120,7 @@ module cm_fuse_dec
   // goes to the front of the buffer and the bits left run past it. The macro
   // sequencer is idle then and takes it at once.
   assign rd_again = rd_done_i && word_load && !stop_q
-                 && (word_used ? left_q > LEN_W'(WORD_W + 1)
-                               : (LEN_W + 1)'(left_q) + (LEN_W + 1)'(index_q) > (LEN_W + 1)'(WORD_W));
+                 && (word_used ? left_q > LEN_W'(WORD_W + 1) : span > (LEN_W + 1)'(WORD_W));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
