@@ -451,9 +451,17 @@ module cm_fuse_ctrl_seq
         end
       end
 
+      // The filler's end is checked before it is kept, because the end
+      // register would wrap past twice the array on a small array.
       ST_FILL_END: begin
-        end_load = 1'b1;
-        state_d  = ST_FILL_FIT;
+        if (!fits) begin
+          err_o[ERR_NO_FIT] = 1'b1;
+          outcome_d         = PGM_REFUSED;
+          state_d           = ST_DISABLE;
+        end else begin
+          end_load = 1'b1;
+          state_d  = ST_FILL_FIT;
+        end
       end
 
       ST_FILL_FIT: begin
