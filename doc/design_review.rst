@@ -510,3 +510,35 @@ Its findings are listed below.
      - Low
      - None. It is a limit of the format, stated in the specification.
      - ``program_stray``
+
+11 Findings of the fuse controller's closure
+=============================================
+
+The tests written for the gaps of the fuse test plan and the proofs of the
+programming rules found the faults below in the design. Each was fixed in the
+RTL, and the specification did not change.
+
+.. list-table:: Findings of the fuse controller's closure
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - An ABORT kept from an edge reached the program sequence two cycles later, so a body pulse that rose in the second cycle was still given. An ABORT kept after program enable rose, during the alignment of the session header's length job, let the whole header be programmed and then voided instead of ending the sequence at the start of the header.
+     - Medium
+     - The sequence takes the register port's ABORT in the cycle it arrives, and a header's length job with ABORT in force stops before its first word operation unless that operation is already held for the macro sequencer.
+     - ``program_abort_sweep``, assertion ``a_abort_stops_pulses``
+   * - H2
+     - The load issued each word read one cycle after the previous one ended, so a word read took T_READ + 2 cycles where the specification gives T_READ + 1.
+     - Low
+     - The decoder and the header and blank scans request the next word in the cycle the previous read ends, through the macro sequencer's bypass.
+     - ``load_read_rate``, cover point ``c_read_back_to_back``
+   * - H3
+     - On an array of 64 fuses with the append pointer at 48, stray length bits gave a filler of 88 bits. Its end wrapped in the pointer-wide end register to 8, passed the fit check, and a pulse landed below the append pointer. An array of 2,048 fuses cannot wrap.
+     - Blows a fuse where it must not (small arrays only)
+     - The filler's end is checked against the array before it is kept, and a filler that does not fit refuses the PROGRAM with NO_FIT.
+     - Formal proof ``cm_fuse_top:range`` (unbounded)

@@ -959,14 +959,7 @@ The rules below have no test of the design yet, or are checked only in part.
   samples two cycles after the command at the earliest. The edge at which a
   sequence's IRQ_STATUS bit is set is not held to the fall of SEQ.
 
-Two tests fail on the current design.
-
-* program_abort_sweep. An ABORT kept from an edge after which the next body
-  pulse rises in the second cycle does not stop that pulse, and an ABORT kept
-  after program enable rose but before the first margin read of the session
-  header lets the header be programmed and voided, where the model ends the
-  sequence at the start of the header. The specification gives no latency
-  for the safe points, and the harness allows one cycle.
-* load_read_rate. With reads slower than the decoder, consecutive strobes of
-  a pass are T_READ + 2 cycles apart, where the specification gives a word
-  read of T_READ + 1 cycles.
+Both program_abort_sweep and load_read_rate failed when they were written
+and found two faults of the design, which are fixed (design review section
+11): an ABORT reached the program sequence a cycle late, and the load issued
+each word read a cycle after the previous one ended.

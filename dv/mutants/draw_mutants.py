@@ -137,8 +137,9 @@ def main():
 
     if not table.exists():
         table.write_text("id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\twaiver\n")
-    rows = table.read_text().splitlines()
-    next_id = len(rows)
+    # Ids stay unique after rows whose line is gone have left the table
+    rows = table.read_text().splitlines()[1:]
+    next_id = max((int(row.split("\t", 1)[0][1:]) for row in rows if row.strip()), default=0) + 1
     with table.open("a") as out:
         for path, number, old, operator, new, kind in picked:
             out.write(f"M{next_id:02d}\t{args.unit}\t{path}\t{number}\t{kind}\t"
