@@ -117,3 +117,91 @@ $(GL_X_VVP): $(GL_NETLIST) $(GL_STAMP) $(GL_DIR)/cm_gl_x_tb.sv $(DV_RTL_DIR)/cm_
 gl-x: $(GL_X_VVP)
 	timeout 600 $(VVP) -n $(GL_X_VVP) > $(GL_X_LOG) 2>&1; status=$$?; cat $(GL_X_LOG); \
 	  test $$status -eq 0 && grep -q "^gl-x: PASS" $(GL_X_LOG)
+
+# =============================================================================
+# Fuse controller netlist
+# =============================================================================
+# The synthesis result of make synth-fuse by default, or the routed
+# 6_final.v of the same run. The netlist has the default parameters, which
+# are the chip build of the fuse testbench.
+GL_FUSE_BUILD   ?= $(GL_BUILD)/fuse
+GL_FUSE_RESULTS ?= $(GL_SYN_DIR)/fuse/results/ihp-sg13g2/cm_fuse_top/base
+GL_FUSE_NETLIST ?= $(GL_FUSE_RESULTS)/1_2_yosys.v
+GL_FUSE_STAMP   := $(GL_FUSE_BUILD)/netlist.path
+GL_FUSE_FUNC    := $(GL_FUSE_BUILD)/func/cm_fuse_top_netlist.v
+
+.PHONY: gl-test-fuse gl-x-fuse
+
+$(GL_FUSE_NETLIST):
+	@echo "gl: netlist $@ not found; run make synth-fuse first, or set GL_FUSE_NETLIST"
+	@exit 1
+
+$(GL_FUSE_STAMP): gl-force
+	@mkdir -p $(dir $@)
+	@echo "$(GL_FUSE_NETLIST)" | cmp -s - $@ || echo "$(GL_FUSE_NETLIST)" > $@
+
+# Rebuilt from the Liberty functions as the controller's netlist is; the
+# routed netlist's fill, tap and antenna cells have no function and no
+# ports, and are dropped
+$(GL_FUSE_FUNC): $(GL_FUSE_NETLIST) $(GL_FUSE_STAMP) | gl-tools
+	@mkdir -p $(dir $@)
+	TMPDIR=/tmp $(YOSYS) -q -l $(GL_FUSE_BUILD)/func/yosys.log -p " \
+	  read_liberty -lib $(GL_LIBERTY); \
+	  read_liberty -overwrite -ignore_miss_func $(GL_LIBERTY); \
+	  read_verilog $(GL_FUSE_NETLIST); \
+	  hierarchy -check -top cm_fuse_top; \
+	  setattr -mod -unset keep_hierarchy; \
+	  flatten -noscopeinfo; \
+	  opt_clean -purge; \
+	  select -assert-none t:sg13g2_* t:sg13g2_lgcp_1 %d; \
+	  rename cm_fuse_top cm_fuse_top_netlist; \
+	  write_verilog -noattr $@"
+
+# =============================================================================
+# Fuse netlist tests in the fuse controller's Verilator harness
+# =============================================================================
+# The load and program tests of the RTL testbench are built in as well, so
+# that any chip-build test can run on the netlist by name. Of the RTL only
+# the packages are read.
+GL_FUSE_RTL_SRC = $(filter %_pkg.sv,$(FUSE_RTL_SRC))
+GL_FUSE_TB_SRC  = $(FUSE_TB_SRC) $(GL_DIR)/cm_gl_fuse_top.sv
+GL_FUSE_CPP_SRC = $(FUSE_DIR)/cpp/cm_fuse_main.cpp \
+                  $(FUSE_DIR)/cpp/cm_fuse_harness.cpp \
+                  $(FUSE_DIR)/cpp/tests_fuse_load.cpp \
+                  $(FUSE_DIR)/cpp/tests_fuse_program.cpp \
+                  $(FUSE_MODEL_SRC) \
+                  $(GL_DIR)/cm_gl_fuse_tests.cpp
+
+# Every test that the netlist build holds when empty
+GL_FUSE_BIN   := $(GL_FUSE_BUILD)/sim/Vcm_fuse_tb_top
+GL_FUSE_TESTS ?=
+
+$(GL_FUSE_BIN): $(GL_FUSE_FUNC) $(GL_FUSE_RTL_SRC) $(GL_FUSE_TB_SRC) $(GL_FUSE_CPP_SRC) \
+                $(wildcard $(FUSE_DIR)/cpp/*.h) $(wildcard $(FUSE_DIR)/model/*.h) \
+                $(FUSE_RTL_DIR)/cm_assert.svh | gl-tools
+	@mkdir -p $(GL_FUSE_BUILD)/sim
+	$(VERILATOR) $(FUSE_VFLAGS) $(GL_VFLAGS) $(FUSE_PARAMS_chip) -CFLAGS $(FUSE_DEFS_chip) \
+	  --Mdir $(GL_FUSE_BUILD)/sim $(GL_FUSE_RTL_SRC) $(GL_FUSE_TB_SRC) $(GL_FUSE_FUNC) \
+	  $(GL_CELL_MODELS) $(abspath $(GL_FUSE_CPP_SRC))
+
+gl-test-fuse: $(GL_FUSE_BIN)
+	$(GL_FUSE_BIN) $(FUSE_RUN_ARGS) $(GL_FUSE_TESTS)
+
+# =============================================================================
+# Fuse netlist reset from unknown state in Icarus
+# =============================================================================
+GL_FUSE_X_VVP := $(GL_FUSE_BUILD)/x/cm_gl_fuse_x_tb.vvp
+GL_FUSE_X_LOG := $(GL_FUSE_BUILD)/x/cm_gl_fuse_x_tb.log
+
+$(GL_FUSE_X_VVP): $(GL_FUSE_NETLIST) $(GL_FUSE_STAMP) $(GL_DIR)/cm_gl_fuse_x_tb.sv $(FUSE_RTL_DIR)/cm_repair_pkg.sv | gl-tools
+	@mkdir -p $(dir $@)
+	$(IVERILOG) -g2012 -gno-specify -s cm_gl_fuse_x_tb -o $@ $(FUSE_RTL_DIR)/cm_repair_pkg.sv \
+	  $(GL_DIR)/cm_gl_fuse_x_tb.sv $(GL_FUSE_NETLIST) $(GL_CELL_MODELS) > $(GL_FUSE_BUILD)/x/iverilog.log 2>&1; \
+	  status=$$?; \
+	  grep -v "sorry: ifnone with an edge-sensitive path is not supported" \
+	    $(GL_FUSE_BUILD)/x/iverilog.log || true; \
+	  exit $$status
+
+gl-x-fuse: $(GL_FUSE_X_VVP)
+	timeout 600 $(VVP) -n $(GL_FUSE_X_VVP) > $(GL_FUSE_X_LOG) 2>&1; status=$$?; cat $(GL_FUSE_X_LOG); \
+	  test $$status -eq 0 && grep -q "^gl-x-fuse: PASS" $(GL_FUSE_X_LOG)
