@@ -40,8 +40,8 @@ set_load 0.01 [all_outputs]
 # =============================================================================
 # Exceptions
 # =============================================================================
-# rst_ni is asynchronous. It reaches the flops only through the two-flop
-# reset synchronizer, and the handshake outputs that the controller gates
+# rst_ni is asynchronous. It reaches the flops only through two-flop reset
+# synchronizers, and the handshake and macro outputs that a controller gates
 # with it directly are still held low by the internal reset when it rises,
 # so no path from the pin is timed.
 set_false_path -from [get_ports rst_ni]

@@ -182,7 +182,8 @@ def report_synthesis(block, reports):
     total = sum(counts["cells"] for counts in units.values())
     buffers = sum(counts["buffers"] for counts in units.values())
     limit = "" if total_budget is None else f"{total_budget:>7}"
-    print(f"  {'Total':<40} {total:>7} {limit:>7}  {text(worst)}")
+    over = "  over budget" if total_budget is not None and total > total_budget else ""
+    print(f"  {'Total':<40} {total:>7} {limit:>7}  {text(worst)}{over}")
     print(f"  {'Total without buffers':<40} {total - buffers:>7}")
     print(f"  {'Latches, time left to borrow':<40} {'':>15}  {text(latches)}")
     return worst < 0.0 or (latches is not None and latches < 0.0)
