@@ -43,9 +43,8 @@ CM_TEST(gl_fuse_load_program, kChip, 400'000) {
     at = preload(h, session_of(h.table(), recs), at);
   }
 
-  // Power-up load and its distribution
-  // Power_up() returns before the harness sees the release, so the release
-  // cycle is read at the quiet point
+  // Power-up load and its distribution. power_up() returns before the
+  // harness has seen the release, so the release cycle is read afterwards.
   h.rep_pattern(100);
   h.power_up();
   h.wait_quiet(50'000);
