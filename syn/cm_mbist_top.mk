@@ -75,6 +75,11 @@ else ifeq ($(CM_BLOCK),fuse)
   export CORE_UTILIZATION = 40
   export PLACE_DENSITY    = 0.55
 
+  # With the stock layer adjustment the detailed router met the controller's
+  # Metal2 congestion here too, about 15,000 violations after its first pass
+  # with Metal4 and Metal5 nearly empty
+  export FASTROUTE_TCL    = $(CM_ROOT)/syn/cm_fastroute.tcl
+
 else
   $(error CM_BLOCK must be controller, collar, tbus_stage or fuse)
 endif
