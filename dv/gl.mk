@@ -164,7 +164,9 @@ $(GL_FUSE_FUNC): $(GL_FUSE_NETLIST) $(GL_FUSE_STAMP) | gl-tools
 # that any chip-build test can run on the netlist by name. Of the RTL only
 # the packages are read.
 GL_FUSE_RTL_SRC = $(filter %_pkg.sv,$(FUSE_RTL_SRC))
-GL_FUSE_TB_SRC  = $(FUSE_TB_SRC) $(GL_DIR)/cm_gl_fuse_top.sv
+# The checkers of the formal proofs bind into units that the netlist no
+# longer has
+GL_FUSE_TB_SRC  = $(filter-out %_props.sv %_bind.sv,$(FUSE_TB_SRC)) $(GL_DIR)/cm_gl_fuse_top.sv
 GL_FUSE_CPP_SRC = $(FUSE_DIR)/cpp/cm_fuse_main.cpp \
                   $(FUSE_DIR)/cpp/cm_fuse_harness.cpp \
                   $(FUSE_DIR)/cpp/tests_fuse_load.cpp \

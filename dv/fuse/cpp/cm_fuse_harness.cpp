@@ -345,7 +345,8 @@ uint64_t Harness::power_up(unsigned low_cycles) {
   cycle(low_cycles);
   set_rst(true);
   if (!wait_until([this] { return !in_reset(); }, 16)) error("internal reset did not release");
-  return release_cycle_;
+  // The release is recorded at the next sample, which is still this cycle
+  return cycle_;
 }
 
 void Harness::on_reset_fall() {
