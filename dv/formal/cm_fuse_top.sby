@@ -11,19 +11,32 @@
 # session content and any image. The sequencer's own pulse rules are proved
 # for any inputs in cm_fuse_mac.sby and are left out here.
 #
-# The load proof is bounded. It runs from reset with an always-ready
-# receiver, no capture, no distribution request and no register write but
-# LOAD, and checks every load that starts early enough to end within the
-# depth. The bound B comes from the steps of a load. A word read through the
-# sequencer takes W = T_READ + 3 cycles. A header takes H = 3 W + 10, three
-# word reads and up to seven alignment shifts. The array holds at most
-# S = ARRAY_BITS / 16 sessions, and one more header read ends the data. The
-# CRC and record passes decode each bit at most twice at one bit a cycle,
-# and each pass of a session reads two words before its first bit. At most
-# ARRAY_BITS / 9 records become pending, and each takes at most 4 cycles to
-# send. With 8 cycles for the load's start and end,
-# B = (S + 1) H + 2 ARRAY_BITS + 4 W S + 4 (ARRAY_BITS / 9) + 8,
-# which is 338 at this size.
+# The load proof covers the power-up load and is bounded. The formal top
+# ties the pin reset, the receiver's ready, capture, the distribution request
+# and the register port instead of assuming them: one reset, an always-ready
+# receiver, no capture, no request and no register access. The unrolled model
+# then holds the count since the internal reset's release as a constant of
+# each step, and the solver decides only the design. The fuses hold any fixed
+# contents. The CRC result, the record values and the image's read data are
+# cut loose, since any session may then pass or fail its check and no value
+# steers the load's timing. a_load_bound checks that load_done_o has risen
+# when the count reaches B, which happens at step B + 6, so a depth of B + 7
+# decides the bound. The checker's a_top_load_time, which restarts at every
+# LOAD, states the same for this load and is left to simulation here.
+#
+# B comes from the load steps of the Cornelian repair-fuse specification,
+# sections 5.1 to 5.3, with a word read of W = T_READ + 1 = 2 cycles. A header
+# spans at most three words and takes 3 W. A pass over a data session of L
+# bits takes L + W, and a session that passes its CRC pass is read again by
+# the record pass, so a data session costs at most 5 W + 2 L. Each header and
+# each pass get 2 cycles for their decisions, and the load's start and end 4.
+# A data session holds at least 32 bits and a void session 16, and the data
+# ends without a read when fewer than 16 bits are left. At 64 fuses the
+# slowest layout is two data sessions of 32 bits, which hold no record,
+# B = 2 (5 W + 64) + 2 x 2 + 4 x 2 + 4 = 164.
+# One data session of 64 bits with three records costs 5 W + 128, plus 2
+# cycles to send each record (specification section 6) and its decisions,
+# 154 in all, and every layout with a void session costs less.
 
 [tasks]
 range
@@ -35,7 +48,7 @@ reach
 range: mode prove
 range_nowrap: mode prove
 load: mode bmc
-load: depth 352
+load: depth 171
 reach: mode cover
 reach: depth 70
 timeout 720
@@ -47,10 +60,10 @@ load: abc bmc3
 reach: smtbmc yices
 
 [script]
-range: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=338 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
-range_nowrap: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=338 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 -G NO_WRAP=1 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
-load: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=338 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=1 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
-reach: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=338 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
+range: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
+range_nowrap: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 -G NO_WRAP=1 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
+load: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=1 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
+reach: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
 prep -top cm_fuse_top_formal
 simplemap t:$logic_and a:src=*cm_clk_gate.sv* %i
 formalff -declockgate
@@ -71,7 +84,8 @@ reach: cutpoint w:u_top.cap_ready w:u_top.cap_busy w:u_top.ev_unrepairable w:u_t
 range: cutpoint w:u_top.dist_rd_req w:u_top.dist_rd_mem w:u_top.dist_held w:u_top.rep_valid w:u_top.rep_mem_o w:u_top.rep_repair_o
 range_nowrap: cutpoint w:u_top.dist_rd_req w:u_top.dist_rd_mem w:u_top.dist_held w:u_top.rep_valid w:u_top.rep_mem_o w:u_top.rep_repair_o
 reach: cutpoint w:u_top.dist_rd_req w:u_top.dist_rd_mem w:u_top.dist_held w:u_top.rep_valid w:u_top.rep_mem_o w:u_top.rep_repair_o
-load: chformal -assert -remove c:*.a_top_pulse_* c:*.a_top_quiet_in_reset c:*.a_mac_*
+load: chformal -assert -remove c:*.a_top_pulse_* c:*.a_top_quiet_in_reset c:*.a_mac_* c:*.a_top_load_time
+load: cutpoint w:u_top.img_entry w:u_top.dec_crc_ok w:u_top.dec_rec_value
 reach: chformal -assert -remove
 opt_clean
 

@@ -13,6 +13,7 @@ module cm_fuse_top_formal
     parameter  bit          LOAD_ONLY    = 1'b0,
     // Filler ends that stay below twice the array, see below
     parameter  bit          NO_WRAP      = 1'b0,
+    parameter  int unsigned LOAD_BOUND   = `CM_FUSE_LOAD_BOUND,
     localparam int unsigned BIT_AW       = unsigned'($clog2(ARRAY_BITS))
 ) (
     input  logic                          clk_i,
@@ -71,19 +72,27 @@ module cm_fuse_top_formal
   // ===========================================================================
   // Everything else is free in every cycle, the macro's read data included,
   // except in the load environment
+  logic              rst_n;
+  logic              psel;
+  logic              sig_valid;
+  logic              rep_ready;
+  logic              dist_req;
+  logic [WORD_W-1:0] fuse_rdata;
+
   if (LOAD_ONLY) begin : g_load_only
-    m_ready :
-    assume property (@(posedge clk_i) rep_ready_i);
+    // The power-up load with an always-ready receiver, no capture, no
+    // distribution request and no register access. The pin and these inputs
+    // are tied rather than assumed, so that the unrolled model keeps the
+    // cycle count since the release as a constant of each step.
+    assign rst_n      = age_q == 2'd3;
+    assign psel       = 1'b0;
+    assign sig_valid  = 1'b0;
+    assign rep_ready  = 1'b1;
+    assign dist_req   = 1'b0;
 
-    m_no_capture :
-    assume property (@(posedge clk_i) !sig_valid_i);
-
-    m_no_request :
-    assume property (@(posedge clk_i) !dist_req_i);
-
-    // Any fuse contents, fixed for the run; the macro drives the word of
-    // the last strobe. The fuses are a flop without reset that keeps its
-    // free initial value.
+    // Any fuse contents, fixed for the run, drive the word of the last
+    // strobe in place of the read data pin. The fuses are a flop without
+    // reset that keeps its free initial value.
     logic [ARRAY_BITS-1:0] fuses;
     logic [    BIT_AW-1:0] read_addr_q;
 
@@ -94,13 +103,33 @@ module cm_fuse_top_formal
       end
     end
 
-    m_contents :
-    assume property (@(posedge clk_i)
-      fuse_rdata_i == fuses[{read_addr_q[BIT_AW-1:WORD_BIT_W], 3'b000}+:WORD_W]);
+    assign fuse_rdata = fuses[{read_addr_q[BIT_AW-1:WORD_BIT_W], 3'b000}+:WORD_W];
 
-    m_load_writes :
-    assume property (@(posedge clk_i)
-      !psel_i || (pwrite_i && paddr_i == 12'h004 && pwdata_i == 32'h1 && pstrb_i == 4'hF));
+    // Load time, counted from the internal reset's release like the
+    // checker's own count, which restarts at every LOAD
+    logic [15:0] since_q = '0;
+    logic        done_seen_q = 1'b0;
+
+    always_ff @(posedge clk_i) begin
+      if (!u_top.u_mac.rst_ni) begin
+        since_q     <= '0;
+        done_seen_q <= 1'b0;
+      end else begin
+        since_q     <= since_q + 16'(since_q != '1);
+        done_seen_q <= done_seen_q || load_done_o;
+      end
+    end
+
+    a_load_bound :
+    assert property (@(posedge clk_i)
+      !u_top.u_mac.rst_ni || since_q < 16'(LOAD_BOUND) || load_done_o || done_seen_q);
+  end else begin : g_free
+    assign rst_n      = rst_ni;
+    assign psel       = psel_i;
+    assign sig_valid  = sig_valid_i;
+    assign rep_ready  = rep_ready_i;
+    assign dist_req   = dist_req_i;
+    assign fuse_rdata = fuse_rdata_i;
   end
 
   // The sequencer keeps the end of a filler, S + F, in a pointer of
@@ -126,9 +155,9 @@ module cm_fuse_top_formal
       .PULSE_LIMIT_RESET(2)
   ) u_top (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .test_en_i       (1'b0),
-      .psel_i          (psel_i),
+      .psel_i          (psel),
       .penable_i       (penable_i),
       .pwrite_i        (pwrite_i),
       .paddr_i         (paddr_i),
@@ -139,24 +168,24 @@ module cm_fuse_top_formal
       .pready_o        (pready_o),
       .pslverr_o       (pslverr_o),
       .irq_o           (irq_o),
-      .sig_valid_i     (sig_valid_i),
+      .sig_valid_i     (sig_valid),
       .sig_ready_o     (sig_ready_o),
       .sig_mem_i       (sig_mem_i),
       .sig_status_i    (sig_status_i),
       .sig_repair_i    (sig_repair_i),
       .rep_valid_o     (rep_valid_o),
-      .rep_ready_i     (rep_ready_i),
+      .rep_ready_i     (rep_ready),
       .rep_mem_o       (rep_mem_o),
       .rep_repair_o    (rep_repair_o),
       .load_done_o     (load_done_o),
       .load_ok_o       (load_ok_o),
-      .dist_req_i      (dist_req_i),
+      .dist_req_i      (dist_req),
       .fuse_addr_o     (fuse_addr_o),
       .fuse_read_o     (fuse_read_o),
       .fuse_margin_o   (fuse_margin_o),
       .fuse_pgm_en_o   (fuse_pgm_en_o),
       .fuse_pulse_o    (fuse_pulse_o),
-      .fuse_rdata_i    (fuse_rdata_i),
+      .fuse_rdata_i    (fuse_rdata),
       .fuse_supply_ok_i(fuse_supply_ok_i)
   );
 
