@@ -3,7 +3,7 @@
 .. ============================================================================
 
 =================================
-Cornelian-MBIST 1.0 design review
+Cornelian-MBIST 1.1 design review
 =================================
 
 1 Scope

@@ -2,9 +2,9 @@
 .. fuse_interface.rst : ports, registers and meeting rules of the fuse block
 .. ============================================================================
 
-==================================
-Cornelian repair-fuse interface
-==================================
+===================================
+Cornelian repair-fuse 1.1 interface
+===================================
 
 1 Conventions
 =============
@@ -42,7 +42,7 @@ The top level ``cm_fuse_top`` has the parameters and ports listed below.
    ================= ===== ====== ==================================================
    clk_i             in    1      Clock, 64 MHz
    rst_ni            in    1      Reset, asynchronous, active low
-   test_en_i         in    1      Test enable of every clock gate and register file
+   test_en_i         in    1      Test enable of the register file and of most clock gates
    psel_i            in    1      APB select
    penable_i         in    1      APB enable
    pwrite_i          in    1      APB write
@@ -108,8 +108,10 @@ PENABLE when the internal reset releases is seen as a new transfer whose
 first access cycle is the first cycle after the release.
 
 ``test_en_i`` opens every clock gate of the image's register file, so that a
-scan test sees its latches follow the write data register. It must be low in
-functional operation.
+scan test sees its latches follow the write data register, and the clock
+gates of the encoder's and decoder's registers. The clock gates of the
+register port's, controller's and distributor's registers do not take it.
+It must be low in functional operation.
 
 ``dist_req_i`` and ``fuse_supply_ok_i`` are synchronized by two flops that
 reset to low. A rising edge of the synchronized request is a distribute

@@ -2,9 +2,9 @@
 .. fuse_specification.rst : behaviour of the repair-fuse controller
 .. ============================================================================
 
-=====================================
-Cornelian repair-fuse specification
-=====================================
+=======================================
+Cornelian repair-fuse 1.1 specification
+=======================================
 
 1 Design
 ========

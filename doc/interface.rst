@@ -3,7 +3,7 @@
 .. ============================================================================
 
 =============================
-Cornelian-MBIST 1.0 interface
+Cornelian-MBIST 1.1 interface
 =============================
 
 1 Conventions

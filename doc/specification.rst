@@ -3,7 +3,7 @@
 .. ============================================================================
 
 ============================================
-Cornelian-MBIST 1.0 controller specification
+Cornelian-MBIST 1.1 controller specification
 ============================================
 
 1 Design

@@ -3,7 +3,7 @@
 .. ============================================================================
 
 ==========================================
-Cornelian-MBIST 1.0 verification test plan
+Cornelian-MBIST 1.1 verification test plan
 ==========================================
 
 1 Testbench
@@ -856,7 +856,7 @@ Later session replacing or clearing a repair         program_reload, sys_second_
 6.16 Review findings
 --------------------
 
-The findings of section 10 of the Cornelian-MBIST 1.0 design review are
+The findings of section 10 of the Cornelian-MBIST design review are
 covered by the tests below.
 
 ====== ====================================================================================================

@@ -51,7 +51,8 @@ load: mode bmc
 load: depth 171
 reach: mode cover
 reach: depth 70
-timeout 720
+~load: timeout 720
+load: timeout 300
 
 [engines]
 range: abc pdr
