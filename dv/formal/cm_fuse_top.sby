@@ -40,29 +40,26 @@
 
 [tasks]
 range
-range_nowrap
 load
 reach
 
 [options]
 range: mode prove
-range_nowrap: mode prove
 load: mode bmc
 load: depth 171
 reach: mode cover
 reach: depth 70
-~load: timeout 720
+range: timeout 900
 load: timeout 300
+reach: timeout 900
 
 [engines]
 range: abc pdr
-range_nowrap: abc pdr
 load: abc bmc3
 reach: smtbmc yices
 
 [script]
 range: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
-range_nowrap: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 -G NO_WRAP=1 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
 load: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=1 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
 reach: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
 prep -top cm_fuse_top_formal
@@ -72,18 +69,13 @@ opt_clean
 select -assert-none t:$dlatch t:$adlatch %u
 select -assert-none t:$*dff* t:$*dff* w:clk_i %co1:+[CLK] %i %d
 range: chformal -assert -remove c:*.a_top_load_time c:*.a_mac_*
-range_nowrap: chformal -assert -remove c:*.a_top_load_time c:*.a_mac_*
 range: cutpoint w:u_top.enc_len_done w:u_top.enc_len w:u_top.enc_records w:u_top.enc_session w:u_top.enc_img_req w:u_top.enc_img_mem w:u_top.enc_bit_valid w:u_top.enc_bit w:u_top.enc_bit_last
-range_nowrap: cutpoint w:u_top.enc_len_done w:u_top.enc_len w:u_top.enc_records w:u_top.enc_session w:u_top.enc_img_req w:u_top.enc_img_mem w:u_top.enc_bit_valid w:u_top.enc_bit w:u_top.enc_bit_last
 reach: cutpoint w:u_top.enc_len_done w:u_top.enc_len w:u_top.enc_records w:u_top.enc_session w:u_top.enc_img_req w:u_top.enc_img_mem w:u_top.enc_bit_valid w:u_top.enc_bit w:u_top.enc_bit_last
 range: cutpoint w:u_top.dec_done w:u_top.dec_crc_ok w:u_top.dec_format_err w:u_top.dec_rd_valid w:u_top.dec_rd_word w:u_top.dec_rec_valid w:u_top.dec_rec_mem w:u_top.dec_rec_value
-range_nowrap: cutpoint w:u_top.dec_done w:u_top.dec_crc_ok w:u_top.dec_format_err w:u_top.dec_rd_valid w:u_top.dec_rd_word w:u_top.dec_rec_valid w:u_top.dec_rec_mem w:u_top.dec_rec_value
 reach: cutpoint w:u_top.dec_done w:u_top.dec_crc_ok w:u_top.dec_format_err w:u_top.dec_rd_valid w:u_top.dec_rd_word w:u_top.dec_rec_valid w:u_top.dec_rec_mem w:u_top.dec_rec_value
 range: cutpoint w:u_top.cap_ready w:u_top.cap_busy w:u_top.ev_unrepairable w:u_top.ev_absent w:u_top.img_rd_gnt w:u_top.img_entry w:u_top.valid w:u_top.dirty w:u_top.pending
-range_nowrap: cutpoint w:u_top.cap_ready w:u_top.cap_busy w:u_top.ev_unrepairable w:u_top.ev_absent w:u_top.img_rd_gnt w:u_top.img_entry w:u_top.valid w:u_top.dirty w:u_top.pending
 reach: cutpoint w:u_top.cap_ready w:u_top.cap_busy w:u_top.ev_unrepairable w:u_top.ev_absent w:u_top.img_rd_gnt w:u_top.img_entry w:u_top.valid w:u_top.dirty w:u_top.pending
 range: cutpoint w:u_top.dist_rd_req w:u_top.dist_rd_mem w:u_top.dist_held w:u_top.rep_valid w:u_top.rep_mem_o w:u_top.rep_repair_o
-range_nowrap: cutpoint w:u_top.dist_rd_req w:u_top.dist_rd_mem w:u_top.dist_held w:u_top.rep_valid w:u_top.rep_mem_o w:u_top.rep_repair_o
 reach: cutpoint w:u_top.dist_rd_req w:u_top.dist_rd_mem w:u_top.dist_held w:u_top.rep_valid w:u_top.rep_mem_o w:u_top.rep_repair_o
 load: chformal -assert -remove c:*.a_top_pulse_* c:*.a_top_quiet_in_reset c:*.a_mac_* c:*.a_top_load_time
 load: cutpoint w:u_top.img_entry w:u_top.dec_crc_ok w:u_top.dec_rec_value

@@ -11,8 +11,6 @@ module cm_fuse_top_formal
     // Load environment: always-ready receiver, no capture, no distribution
     // request and no register write but LOAD
     parameter  bit          LOAD_ONLY    = 1'b0,
-    // Filler ends that stay below twice the array, see below
-    parameter  bit          NO_WRAP      = 1'b0,
     parameter  int unsigned LOAD_BOUND   = `CM_FUSE_LOAD_BOUND,
     localparam int unsigned BIT_AW       = unsigned'($clog2(ARRAY_BITS))
 ) (
@@ -130,17 +128,6 @@ module cm_fuse_top_formal
     assign rep_ready  = rep_ready_i;
     assign dist_req   = dist_req_i;
     assign fuse_rdata = fuse_rdata_i;
-  end
-
-  // The sequencer keeps the end of a filler, S + F, in a pointer of
-  // log2(ARRAY_BITS) + 1 bits, while F may reach 2,047 from stray bits in
-  // the length field. Below 2,048 fuses the end can wrap, pass the fit check
-  // and move P back into older sessions. This assumption keeps the end in
-  // range, so that the rest of the range rules can be proved apart from it.
-  if (NO_WRAP) begin : g_no_wrap
-    m_filler_end :
-    assume property (@(posedge clk_i)
-      u_top.u_ctrl.u_seq.state_q != 5'd11 || u_top.u_ctrl.u_seq.sum < 13'(2 * ARRAY_BITS));
   end
 
   // ===========================================================================
