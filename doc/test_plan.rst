@@ -464,7 +464,7 @@ a prefix run on the fast and table builds, except that load_empty,
 load_sessions, load_reset_during and regs_access also run on the chip build,
 capture_rate runs on the chip and fast builds, and gl_load_time,
 gl_load_time_worst and gl_program_reload run on the chip build alone. The
-tests of section 6.17 run on the builds listed there.
+tests of section 6.18 run on the builds listed there.
 Self-check items are named after their check functions
 (``check_filler_rule`` is fmodel:filler_rule). ``make test`` runs all
 benches but synthesis.
@@ -845,7 +845,7 @@ Reset during the load and the distribution           load_reset_during
 ABORT during the header                              program_abort (session header margin read and pulse, filler header)
 ABORT during the body                                program_abort (body word, body pulse, last pulse), program_abort_sweep
 Session of all 32 memories                           program_meets_distribution, gl_load_time
-Array of 256 fuses                                   small_load_fit, small_program_fit, and the tests of section 6.17
+Array of 256 fuses                                   small_load_fit, small_program_fit, and the tests of section 6.18
 Signature waiting through a fuse reset and its load  capture_through_reset, capture_refused_load
 Capture meeting a held or stalled transfer of M      capture_meets_transfer, image_write_meets_transfer
 Collar reset, then the distribute request            sys_collar_reset_distribute
@@ -881,7 +881,36 @@ G9     gl_load_time, gl_load_time_worst
 G10    program_stray (stray fuse in bit 15 of a header position)
 ====== ====================================================================================================
 
-6.17 Gaps
+6.17 Formal proofs and gate level
+---------------------------------
+
+The fuse controller's proofs in ``make formal`` are listed below. Their
+checkers also run as concurrent assertions in every fuse build and in the
+system bench, where the load bound is the specification's 6,400 cycles at
+the chip's size.
+
+==================== ====================================================== ===================== ==========================
+Proof                Properties                                             Size                  Method
+==================== ====================================================== ===================== ==========================
+cm_fuse_mac:safety   10 on the macro port (pulse only in a PROGRAM, to a    64 fuses, inputs and  k-induction, unbounded
+                     requested bit in the window, address held, program     timing free
+                     enable held for its setup, supply good, exact width,
+                     quiet in reset) and the sequencer's 37 assertions
+cm_fuse_mac:reach    11 covers of the sequencer's operations                64 fuses              BMC cover, depth 24
+cm_fuse_top:range    Pulses only while a PROGRAM runs, inside the window,   64 fuses, encoder,    PDR, unbounded, not
+                     which lies above the append pointer and in the array   decoder, image free   decided (README)
+cm_fuse_top:load     load_done_o within 164 cycles of the reset release     64 fuses, T_READ 1,   BMC, depth 171, not
+                     for any fuse contents                                  fixed contents        decided (README)
+cm_fuse_top:reach    A pulse and load_done_o reached                        64 fuses              BMC cover, depth 70
+==================== ====================================================== ===================== ==========================
+
+The gate-level runs are outside ``make test`` and CI. ``make gl-test-fuse``
+runs gl_fuse_load_program and the chip build's load and program tests on
+the netlist of ``make synth-fuse``, and ``make gl-x-fuse`` starts the
+netlist from unknown values in Icarus and checks 12 control outputs in and
+after reset.
+
+6.18 Gaps
 ---------
 
 The tests below were written against the gaps of this list, and run on the
