@@ -72,12 +72,13 @@ else ifeq ($(CM_BLOCK),fuse)
   export SYNTH_KEEP_MODULES = \
     $(foreach unit,regs ctrl image enc dec mac dist, \
       cm_fuse_$(unit)$$cm_fuse_top.u_$(unit))
-  export CORE_UTILIZATION = 40
-  export PLACE_DENSITY    = 0.55
-
-  # With the stock layer adjustment the detailed router met the controller's
-  # Metal2 congestion here too, about 15,000 violations after its first pass
-  # with Metal4 and Metal5 nearly empty
+  # At 40% utilization, a density of 0.55 and the stock layer adjustment the
+  # detailed router met the controller's Metal2 congestion here too, about
+  # 15,000 violations after its first pass with Metal4 and Metal5 nearly
+  # empty. The layer capacity of the controller and a sparser placement
+  # route clean.
+  export CORE_UTILIZATION = 30
+  export PLACE_DENSITY    = 0.45
   export FASTROUTE_TCL    = $(CM_ROOT)/syn/cm_fastroute.tcl
 
 else
