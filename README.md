@@ -8,8 +8,8 @@ Hamming syndromes, exports diagnosis records on a 4-bit stream, and repairs
 each memory with two spare rows and two spare IO columns. The target is
 IHP SG13G2 at 64 MHz. Its companion, the repair-fuse controller
 `cm_fuse_top`, keeps the repairs in a one-time-programmable fuse macro and
-restores them at every power-up. It is usable alone and joins the MBIST as
-the second diagram shows.
+restores them at every power-up. Each block is usable alone. The first two
+diagrams show their units, and the third shows how the chip joins them.
 
 ```
               APB4   start/done/go   fuse in   signature out   export stream
@@ -47,6 +47,30 @@ the second diagram shows.
                                               v
                                    fuse macro (2,048 bits, outside the block)
 ```
+
+```
+        tester / CPU (APB4)                     tester / CPU (APB4)
+               |                                        |
+  +------------v-----------+   signature (id,    +------v-----------------+
+  |  cm_mbist_top          |   status, repair)   |  cm_fuse_top           |
+  |                        |-------------------->|  capture into image    |
+  |  fuse port (load the   |<--------------------|  repair output         |
+  |  collars' repairs)     |   repair (id, value)|  load done / load ok --+--> chip
+  +-----+------------------+                     +--+---------------^-----+
+        | test bus                                  |               |
+  collars and SRAMs                         fuse macro       dist_req_i from the
+  (collar resets) ----------------------------------------->  release of every collar
+                                                             and MBIST reset
+```
+
+The two blocks share the clock and may be reset apart. The MBIST offers a
+signature for every memory that it repaired, and the fuse controller
+captures it into its image. PROGRAM appends the changed entries to the fuse
+macro as one session. At power-up the fuse controller loads every session and
+sends each memory's repair to the MBIST's fuse port, which loads the collars
+once no run is under way. The chip raises `dist_req_i` at the release of
+every collar reset and of the MBIST reset, so that a repair lost to such a
+reset is sent again.
 
 ## Features
 
@@ -89,32 +113,32 @@ The repair-fuse controller adds:
   timing registers with parameter reset values, counters, error causes and
   an interrupt, and a C header (`sw/cm_fuse_regs.h`).
 
-## Release 1.0
+## Release 1.1
 
-This release contains:
+Release 1.1 adds the repair-fuse controller to release 1.0 of the MBIST:
 
-- The controller `cm_mbist_top`, the collar `cm_mbist_collar` and the bus
-  stage `cm_mbist_tbus_stage`, with the chip's memory table in
-  `cm_mbist_chip_pkg`.
-- The specification, the interface, the design review and the test plan in
-  `doc/`, and the register header in `sw/`.
-- The Verilator testbench with its reference model, the analyzer and
-  sequencer benches, the compression ratio bench, the formal proofs, the
-  deliberate test bugs and the gate-level runs in `dv/`.
-- The OpenROAD flow configuration and SDC of the three blocks in `syn/`.
+- The fuse controller `cm_fuse_top` with its chip fuse table
+  `cm_fuse_chip_pkg`, and the repair value package `cm_repair_pkg` that both
+  blocks import. The MBIST's RTL changed only where its repair value type
+  now comes from that package, with the same fields and widths.
+- The fuse controller's specification and interface, its design review
+  rows and test plan in `doc/`, and its register header `sw/cm_fuse_regs.h`.
+- Its Verilator testbench with reference model and fuse macro model, top-level
+  tests on four builds, a system bench with the MBIST, formal proofs of the
+  macro sequencer's programming rules, coverage in `make coverage`, 30 deliberate test bugs in
+  `make mutants`, and gate-level runs of its netlist.
+- Its synthesis and layout (`make synth-fuse`, `make pnr-fuse`).
+- One test runner shared by the MBIST, fuse and system benches.
 
-Every feature of the specification is built and tested at the top level.
-The MBIST figures below were measured on this release with every check of
-the release run. The architecture guides that it misses and the rules that
-its tests cover only in part are listed under known issues.
+Release 1.0 held the MBIST controller `cm_mbist_top`, the collar
+`cm_mbist_collar` and the bus stage `cm_mbist_tbus_stage` with the chip's
+memory table, their documents, testbench, proofs, deliberate test bugs,
+gate-level runs and flow configuration.
 
-Since release 1.0 the repository also holds the repair-fuse controller
-(`cm_fuse_top`, with its specification, interface, tests, system tests and
-deliberate test bugs) and the shared repair value package `cm_repair_pkg`.
-The MBIST's RTL changed only where its repair value type now comes from that
-package, with the same fields and widths. The fuse controller is not part of
-a release yet: its layout, gate-level runs, formal proofs and coverage are
-not done, and it misses its cell budget (known issues).
+Every feature of both specifications is built and tested at the top level.
+The figures below were measured on this release. The budgets that it misses
+and the rules that its tests cover only in part are listed under known
+issues.
 
 ## Layout
 
@@ -133,8 +157,9 @@ Icarus Verilog and the OpenROAD flow. The test command is `make test`. CI
 runs `.ci/run`, which calls `make lint`, `make elab`, `make test` with
 `make formal` beside it, `make coverage` and `make mutants`. `make test` runs
 every top-level test and bench in a process of its own on all cores, and its
-runs of the test table, the sequencer bench and the analyzer's coverage maps
-are instrumented, so `make coverage` reports on their data. Mutant benches
+runs of the test table, the sequencer bench, the analyzer's coverage maps,
+the fuse controller's builds and the system bench are instrumented, so `make
+coverage` reports on their data. Mutant benches
 are built at `-O1` with ccache, which `.ci/run` installs. Synthesis, layout, the
 gate-level runs and `make formal-wide` are release checks outside CI.
 
@@ -143,18 +168,18 @@ gate-level runs and `make formal-wide` are release checks outside CI.
 | `make lint` | Verilator `-Wall` and slang on the controller, collar, bus stage and fuse controller builds |
 | `make elab` | Yosys elaboration: no latch outside the clock gate and the register file, no loop, undriven or multiply driven net |
 | `make test` | Top-level tests on the test and chip tables with the formal checkers bound, sequencer bench, model and decoder checks, register header checks, compression ratio, analyzer bench, the fuse controller's model check and top-level tests, and the system tests |
-| `make fuse-test` | The fuse controller's model self-check and its top-level tests on three builds (chip table at the chip's timing, chip table with short pulses, a test table with absent memories) |
+| `make fuse-test` | The fuse controller's model self-check and its top-level tests on four builds (chip table at the chip's timing, chip table with short pulses, a test table with absent memories, an array of 256 fuses), not instrumented |
 | `make sys-test` | System tests of the MBIST, the fuse controller, collars and macro models |
 | `make ratio` | Compression ratio R on three 128 Kb memories |
 | `make bira` | Analyzer bench with 10,000 random fault maps and the repair rate |
-| `make formal` | SymbiYosys proofs of the CAM, the exporter and the register file |
+| `make formal` | SymbiYosys proofs of the CAM, the exporter, the register file and the fuse controller's programming rules and load bound |
 | `make formal-wide` | The exporter's progress proof at the full width, about 75 minutes, outside CI |
-| `make coverage` | Line, branch and cover-point coverage of the MBIST RTL, reported on the instrumented runs of `make test` when their data is current, and after running them otherwise |
+| `make coverage` | Line, branch and cover-point coverage of the MBIST and of the fuse controller, each block on its own, reported on the instrumented runs of `make test` when their data is current, and after running them otherwise |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make synth` | Synthesis and timing of the controller, a 256-bit collar and the fuse controller (`make synth-fuse` alone) |
-| `make pnr-controller`, `make pnr-collar`, `make pnr-tbus_stage` | Layout of each block at both corners |
-| `make gl-test` | The synthesized controller netlist in the Verilator harness (after `make synth-controller`) |
-| `make gl-x` | The same netlist in Icarus from unknown state, with every control output checked after reset |
+| `make pnr-controller`, `make pnr-collar`, `make pnr-tbus_stage`, `make pnr-fuse` | Layout of each block at both corners |
+| `make gl-test`, `make gl-test-fuse` | The synthesized controller or fuse controller netlist in its Verilator harness (after `make synth-controller` or `make synth-fuse`) |
+| `make gl-x`, `make gl-x-fuse` | The same netlist in Icarus from unknown state, with every control output checked in and after reset |
 
 ## Measured results
 
@@ -190,8 +215,12 @@ repairs 7,879 of the 7,879 maps that the exhaustive allocator finds
 repairable (100.0%, target 98%), never claims a repair that leaves a failing
 cell, and matches the reference model's allocation on every map.
 
-The synthesis, layout and gate-level figures below were measured on a clean
-clone of this release, whose RTL and flow files are those of release 1.0.
+The MBIST's synthesis and gate-level figures below were measured again on a
+clean clone of release 1.1, after its repair value type moved into
+`cm_repair_pkg`, and are the same as those of release 1.0 (`make
+synth-controller`, `make synth-collar`, `make gl-test`, `make gl-x`).
+`make pnr-controller`, `make pnr-collar` and `make pnr-tbus_stage` on the
+same clone gave the layout figures below again, unchanged.
 
 Synthesis on IHP SG13G2 (`make synth`, slow corner, before placement). The
 counts are the synthesized netlist's and include the buffers of synthesis,
@@ -259,7 +288,7 @@ their reset values in reset and are known after it: it passes. `GL_NETLIST`
 selects another netlist. Both runs also pass on the routed netlist of `make
 pnr-controller` (`6_final.v`), with the same cycle and check counts.
 
-Verification (`make test`, `make formal`, `make formal-wide`,
+Verification of the MBIST (`make test`, `make formal`, `make formal-wide`,
 `make coverage`, `make mutants`):
 
 | Check | Result |
@@ -268,67 +297,128 @@ Verification (`make test`, `make formal`, `make formal-wide`,
 | Sequencer bench, model self-check, diagnosis self-check, macro model check, register header in C and C++ (`make test`) | 31 of 31 pass, 335 and 1,362 checks without a failure, 4 of 4 pass, 139 checks twice without a failure |
 | Analyzer bench (`make bira`) | 28 of 28 pass |
 | Formal (`make formal`): CAM queue, order and records at 16 entries (k-induction, unbounded), CAM reachability (BMC depth 24), exporter framing for widths up to 256 bits and progress for widths up to 128 bits (PDR, unbounded), exporter reachability (BMC depth 36), latch register file against its flop twin at 4 x 8 bits (BMC depth 40, 20 clock cycles) | 8 of 8 proved |
-| Exporter progress at the full width of 256 bits (`make formal-wide`, PDR, unbounded, outside CI) | Proved in 4,520 s |
-| Line, branch and cover-point coverage of `rtl/` (`make coverage`) | 99.5% lines, 99.1% branches, 57 of 57 cover points; exclusions with reasons in `dv/coverage/exclusions.txt` |
+| Exporter progress at the full width of 256 bits (`make formal-wide`, PDR, unbounded, outside CI, run for release 1.0 and not again) | Proved in 4,520 s |
+| Line, branch and cover-point coverage of the MBIST RTL (`make coverage`) | 99.5% lines, 99.1% branches, 57 of 57 cover points; exclusions with reasons in `dv/coverage/exclusions.txt` |
 | Mutants, deliberate test bugs (`make mutants`) | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason |
-
-The coverage figure above is from `make coverage` on a clean clone of
-release 1.0. On the current state the report of `make coverage` over the
-data of `make test` gave the same 99.5% of lines, 99.1% of branches and 57
-of 57 cover points of the MBIST RTL. It leaves out the fuse controller's
-files and says so, because no build instruments them yet.
-
-CI run time, measured by stage on this 8-core machine while other builds
-ran beside it, before the changes of the CI flow (release 1.0 plus nothing
-of the fuse controller): `make test` 1,265 s, `make formal` 536 s, `make
-coverage` 744 s and `make mutants` 1,539 s, in all 68 minutes of wall time
-and 10,200 s of CPU time. After the changes, with the fuse controller's
-tests, system tests and 30 mutants added, a clean clone took 940 s (16
-minutes, 5,312 s of CPU time) from the start to the end of `make coverage`,
-with a second CI run beside it, and `make mutants` on a clean clone took 475
-s for all 60 mutants (60 of 60 pass). A whole run by stage, with another CI
-run beside it, took 1,858 s (31 minutes) and 7,583 s of CPU time. A run
-restricted to two cores was not completed, so the two-core time is not
-measured. The CPU time suggests about an hour.
 
 ### Repair-fuse controller
 
-The figures of the repair-fuse controller are listed below. The load and
-capture figures are printed by the named tests of `make test` (fuse
-controller builds, Verilator seed 7), and the session lengths by the model
-self-check in `make test`.
+The figures of the repair-fuse controller are listed below with their
+targets. The load and capture figures are printed by the named tests of
+`make test` (fuse controller builds, Verilator seed 7), and the session
+lengths by the model self-check in `make test`.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Power-up load of a full 2,048-bit array with 32 repairs, distributed into an always-ready receiver, at the chip's timing (reset release to `load_done_o`) | 4,185 cycles | at most 6,400 | `make test`, `gl_load_time` |
-| The same for the worst layout of the format, 49 data sessions of 41 bits | 4,813 cycles | at most 6,400 | `make test`, `gl_load_time_worst` |
+| Power-up load of a full 2,048-bit array with 32 repairs, distributed into an always-ready receiver, at the chip's timing (reset release to `load_done_o`) | 4,173 cycles | at most 6,400 | `make test`, `gl_load_time` |
+| The same for the worst layout of the format, 49 data sessions of 41 bits | 4,651 cycles | at most 6,400 | `make test`, `gl_load_time_worst` |
 | Capture with signature valid held | 2 cycles per signature | at most 4 | `make test`, `capture_rate` |
 | Session length, all four spares used, for 1, 4 and 32 repaired memories of the chip table | 63, 162 and 1,266 bits, against 1,536 bits of the uncompressed image | fits in 2,048 | `make test`, model self-check |
-| Synthesis, slow corner, before placement | 10,288 cells (9,304 without synthesis buffers), worst setup slack +4.99 ns at 15.6 ns | under 6,000 cells | `make synth-fuse` |
+| Synthesis, slow corner, before placement | 9,224 cells (8,432 without synthesis buffers), worst setup slack +4.88 ns at 15.6 ns | under 6,000 cells | `make synth-fuse` |
+| Layout at 15.6 ns | every net routed, no router DRC violation, setup +3.51 / +5.40 ns and hold +0.47 / +0.19 ns at the slow / fast corner | every net routed, no DRC violation, no negative slack | `make pnr-fuse` |
 
-The cells per unit of the synthesized fuse controller (`make synth-fuse`) are
-listed below. The image's register file of 1,536 latches with its read
-multiplexer takes about 2,600 cells of the image's 4,380.
+The load figures of release 1.1 are measured from the release of the reset
+that starts the load. The figures given before it (4,185 and 4,813 cycles)
+counted from the release of the reset before it, a few cycles earlier, and
+the load's word reads took a cycle more (design review section 11).
 
-| Unit | Cells | Worst setup slack |
-|---|---|---|
-| Register port | 1,091 | +6.67 ns |
-| Controller | 2,211 | +9.07 ns |
-| Repair image | 4,380 | +6.55 ns |
-| Session encoder | 871 | +6.25 ns |
-| Session decoder | 923 | +10.19 ns |
-| Macro sequencer | 597 | +9.33 ns |
-| Distributor | 197 | +6.66 ns |
+Cells per unit of the fuse controller (`make synth-fuse`), before and after
+the second area attempt. The first column is the first measurement, before
+any area work. The attempt put the register port's timing, staging and
+address registers, the distributor's payload, the controller's pointer, end,
+job and status registers and most of the encoder's and decoder's registers
+behind clock gates, moved pass-through nets around the controller, dropped
+the decoder's word counter and shortened the encoder's length register. The
+flow's mapping moves a unit by up to a few hundred cells when any other unit
+changes, chiefly the image, whose 32 x 48 latch register file and read
+multiplexer take about 2,600 of its cells.
 
-Verification of the fuse controller (`make test`, `make mutants`):
+| Unit | First measurement | Release 1.1 | Worst setup slack |
+|---|---|---|---|
+| Register port | 1,091 | 941 | +6.31 ns |
+| Controller | 2,211 | 1,977 | +9.02 ns |
+| Repair image | 4,380 | 4,122 | +6.55 ns |
+| Session encoder | 871 | 743 | +7.26 ns |
+| Session decoder | 923 | 682 | +10.24 ns |
+| Macro sequencer | 597 | 608 | +9.42 ns |
+| Distributor | 197 | 133 | +7.05 ns |
+| Top level | 18 | 18 | |
+| Total | 10,288 | 9,224 | +4.88 ns |
+
+The encoder and decoder never run at once. Holding their CRC registers, bit
+cursors and field-width lookups once in a shared datapath would save at most
+about 77 cells of the synthesized netlist, so it would not close the gap
+either. Such a datapath also crosses the architecture's unit boundary and
+was not built.
+
+Layout of the fuse controller (`make pnr-fuse`, OpenROAD flow, slow and fast
+corners, separate minimum and maximum delays on every port, the fuse macro
+outside the block):
+
+| Block | Cells | Core area | Setup slack slow / fast | Hold slack slow / fast | Unrouted nets | Router DRC violations |
+|---|---|---|---|---|---|---|
+| Fuse controller | 10,389 | 584,215 um2 (34.7%) | +3.51 / +5.40 ns | +0.47 / +0.19 ns | 0 | 0 |
+
+The layout cell count includes tap cells, clock tree, hold and timing repair
+buffers. The first attempt, at 40% utilization with the flow's default layer
+capacity, still had about 15,000 router violations after the first routing
+pass and was stopped. The second, with the controller's layer capacity
+(`syn/cm_fastroute.tcl`), 30% utilization and a placement density of 0.45,
+routes clean. Its paths into the image's latches leave 6.14 ns of the time
+that a latch allows unused at the slow corner. The timing exceptions are the
+false paths of `rst_ni`, `dist_req_i` and `fuse_supply_ok_i`, each of which
+feeds only a two-flop synchronizer or the asynchronous reset, with their
+reasons in `syn/cm_mbist.sdc`.
+
+Gate-level runs of the fuse controller: `make gl-test-fuse` runs the netlist
+of `make synth-fuse` in the fuse controller's Verilator harness, rebuilt from
+the cells' Liberty functions as the controller's is. Its test
+`gl_fuse_load_program` loads a pre-programmed array of three sessions,
+checks the load and its distribution, programs one session (233 bits, 116
+pulses) and loads again, every step against the reference model. The chip
+build's load and program tests run on the netlist as well. All 7 pass.
+`make gl-x-fuse` simulates the same netlist in Icarus from unknown state:
+the macro's strobe, margin select, program enable and pulse and the other
+control outputs are known and inactive in reset and known after it (12
+outputs): it passes. Both also pass on the routed netlist of `make
+pnr-fuse` (`6_final.v`, through `GL_FUSE_NETLIST`), with the same cycle and
+check counts.
+
+Verification of the fuse controller (`make test`, `make formal`, `make
+coverage`, `make mutants`):
 
 | Check | Result |
 |---|---|
 | Model self-check: CRC of every blank body, encode and decode round trips, loads and programs of hand-built arrays against an independent computation | 57 of 57 groups pass |
-| Top-level tests on the chip build, the short-pulse build and the test-table build | 8 of 8, 40 of 40 and 39 of 39 pass |
+| Top-level tests on the chip build, the short-pulse build, the test-table build and the build with an array of 256 fuses, with the formal checkers bound | 8 of 8, 56 of 56, 52 of 52 and 9 of 9 pass, no bound property fired |
 | System tests of the MBIST, the fuse controller, collars and macro models | 5 of 5 pass |
 | Register header in C and C++ | 168 checks without a failure |
-| Deliberate test bugs of the fuse controller (`make mutants`) | 27 killed, 1 proved equivalent by eqy, 2 waived as equivalent with their reasons |
+| Formal (`make formal`): macro sequencer at 64 fuses with every input and timing register free, every pulse inside a PROGRAM to a requested bit in the requester's window, with program enable held for its setup, the supply good, its exact width, and no strobe, pulse or enable in reset, together with the sequencer's own 37 assertions (k-induction, unbounded); macro sequencer reachability (cover, depth 24); whole controller reachability, a pulse and the load's end (cover, depth 70) | 3 of 3 proved (4 s, 27 s, 324 s) |
+| Whole controller at 64 fuses: every pulse only while a PROGRAM runs, inside the window of the session or filler being programmed, which lies above the append pointer and inside the array (PDR, unbounded, `cm_fuse_top:range`) | Not decided within its limit of 900 s (known issues). Before the fix of design review finding H3 it found that fault's trace in 136 s |
+| Load bound at 64 fuses: `load_done_o` within 164 cycles of the reset release for any fuse contents (BMC, depth 171, `cm_fuse_top:load`) | Not decided within its limit of 300 s (known issues). The chip's budget of 6,400 cycles runs as an assertion in every fuse build |
+| Line, branch and cover-point coverage of the fuse controller's RTL (`make coverage`) | 100.0% lines (1,307), 100.0% branches (529), 59 of 59 cover points, with the exclusions and their reasons in `dv/coverage/exclusions.txt` (one cover point that no input sequence reaches) |
+| Deliberate test bugs of the fuse controller (`make mutants`) | 27 killed, 1 proved equivalent by eqy (M35), 2 waived as equivalent with their reasons (M43, M63) |
+
+Rows M51, M54 and M56 of the mutant table left it because the area work
+rewrote their lines, and M62 to M64 were drawn for the same units.
+
+### CI run time
+
+`.ci/run` on a clean clone of release 1.1 with an empty HOME passed on this
+8-core machine in 1,291 s (22 minutes) of wall time, with a layout running
+beside it for part of the run. Its `make test` ran 290 of 290 runs in 293 s
+(1,616 s of CPU time). An earlier run of the same state, restricted to six
+cores (`taskset -c 2-7`) while two layouts, a proof and a second CI run
+shared the machine, took 1,920 s and stopped only at one mutant row whose
+line number had moved, which was then corrected.
+
+The run restricted to two cores (`taskset -c 0,1`) was started on release
+1.1 beside those runs and stopped unfinished after 34 minutes, still
+building its models, so the two-core time of release 1.1 is not measured.
+On the state before release 1.1 the same two-core run passed in 34 minutes
+of wall time and 3,782 s of CPU time. Release 1.1 adds the fuse controller's
+instrumented builds, 19 fuse tests, a fourth fuse build and the fuse proofs,
+of which the two undecided ones use 1,200 s of CPU time up to their limits.
 
 ## Known issues
 
@@ -336,23 +426,35 @@ None of the issues below can corrupt a repair, lose or duplicate a record,
 lose a fused session, blow a fuse where it must not, or hang a run or a
 sequence.
 
-- The repair-fuse controller synthesizes to 10,288 cells against its budget
-  of under 6,000 (`make synth-fuse`, first measurement, no area work done
-  yet). The image alone takes 4,380, of which about 2,600 are the 32 x 48
-  latch register file and its read multiplexer that the architecture
+- The repair-fuse controller synthesizes to 9,224 cells against its budget
+  of under 6,000 (`make synth-fuse`) after two attempts (10,288 before the
+  second). The image alone takes 4,122, of which about 2,600 are the 32 x
+  48 latch register file and its read multiplexer that the architecture
   places there.
-- The fuse controller has no layout, gate-level runs, formal proofs or
-  coverage measurement yet. Its macro sequencer's safety assertions are
-  concurrent SVA in every Verilator build of `make test`, and `make
-  coverage` does not instrument the fuse controller.
-- The MBIST's synthesis, layout and gate-level figures are those of release
-  1.0. They were not measured again after its repair value type moved into
-  `cm_repair_pkg` with the same fields and widths.
-- Fuse mutants M43 (reset value of the register port's start flag, which the
-  controller's sequence status already covers from reset) and M56 (the
-  decoder's record value cleared at a later bit of the memory ID, before any
-  field is written) are waived as equivalent. eqy cannot prove either at the
-  unit level.
+- Two proofs of the fuse controller do not decide within their limits. They
+  run in every `make formal` and do not fail it: the whole controller's
+  range rules (`cm_fuse_top:range`, PDR, 900 s) and the load bound
+  (`cm_fuse_top:load`, BMC to depth 171 at 64 fuses, 300 s). The pulse rules
+  are proved at the macro sequencer against the requester's window, the
+  range checkers run as assertions in every fuse build and the system bench,
+  and so does the load budget of 6,400 cycles. The load proof covers the
+  power-up load only, not a LOAD command.
+- The clock gates of the fuse controller's register port, controller and
+  distributor registers (the shared `cm_gated_reg`) do not take
+  `test_en_i`, so a scan test would not clock those registers through their
+  gates. The register file and the encoder's and decoder's gates do take it.
+- The fuse controller's `sig_ready_o` depends on `sig_valid_i` and on the
+  APB select and address of the same cycle, through the arbitration between
+  a signature and an image window write. The path from `paddr_i` to
+  `sig_ready_o` meets timing in `make synth-fuse` and `make pnr-fuse`, but
+  the integration must budget it.
+- Fuse mutants M43 (reset value of the register port's start flag) and M63
+  (reset value of the decoder's error flag, which every pass clears before
+  the controller reads it) are waived as equivalent. eqy cannot prove either
+  at the unit level.
+- The fuse cover point `c_records_saturate` is excluded: RECORDS clears at
+  every load and an array of 2,048 fuses holds at most 223 records, below
+  the field's 255. SESSIONS cannot saturate for the same reason.
 - A reset of the fuse controller alone brings back the fused value of a
   memory whose newer repair was captured but not yet programmed. The chip
   must reset both blocks together or run the MBIST again
@@ -361,29 +463,37 @@ sequence.
   every later load, so `load_ok_o` stays low although no repair is lost. A
   stray fuse in the length bit of weight 1,024 at a header position makes
   every filler there at least 1,024 bits long.
-- The fuse controller's test plan lists the rules that no test covers yet in
-  its section on gaps, among them other ARRAY_BITS values, the test enable,
-  counter saturation and the staging register shared by all memories.
+- The fuse controller's test plan lists the rules that its tests cover only
+  in part in its gaps section: ARRAY_BITS is built at 2,048 and 256 only,
+  `test_en_i` is raised only while the block is idle, a session longer than
+  2,047 bits cannot be built from any table, and STATUS.SEQ is never read as
+  2 in a PROGRAM that ends with NOTHING or REFUSED.
+- The fuse controller's formal checkers at the top level hold every pulse
+  to the macro sequencer's window, whose upper end is not computed
+  independently of the design.
+- The proofs read the RTL with `SYNTHESIS` defined, so the units' own
+  `CM_ASSERT` macros are empty in the CAM and exporter proofs, which prove
+  their checker modules' properties. The macro sequencer's proof reads them.
 - Mutant M17 (reset value of the CAM's drop flag) is waived as equivalent:
   no operation reaches the CAM in the first cycle after reset. It is not
   proved by eqy, because the equivalence holds only with the comparator in
   front of the CAM.
-- The gate-level test runs one production scenario on two memories. A
-  planted inversion in the comparator's width logic for widths that those
-  two memories do not use was not caught by it.
-- The test enable of the latch-based register files and clock gates is tied
-  low until the block has a scan enable, so a logic BIST would see the
-  latches of never-written entries as unknown. With the enable high, every
-  latch follows the register file's write data register.
+- The gate-level test of the MBIST runs one production scenario on two
+  memories. A planted inversion in the comparator's width logic for widths
+  that those two memories do not use was not caught by it.
+- The test enable of the MBIST's latch-based register files and clock gates
+  is tied low until the block has a scan enable, so a logic BIST would see
+  the latches of never-written entries as unknown. With the enable high,
+  every latch follows the register file's write data register.
 - The CAM reserves F = D + 3 entries for reads in flight, one more than can
   be in flight, so it is marked full one entry early. This keeps the record
   sequence that the specification defines.
-- The test plan lists the rules that are checked only in part in its
+- The MBIST test plan lists the rules that are checked only in part in its
   section on gaps, among them a collar reset meeting the edge of a REPAIR
   and PART_CNT for a group cut with records still in the CAM.
 - The dictionary analyzer resolves dense fault-analysis maps only partly
   (two failing IOs of one word share one read mask). This is reported by
   `make ratio` and is not a pass criterion.
-- The counter saturation test loads the counters through a testbench
-  backdoor and turns the assertions off for the one clock edge of each
-  load, because the register's own hold assertion sees the load.
+- The counter saturation test of the MBIST loads the counters through a
+  testbench backdoor and turns the assertions off for the one clock edge of
+  each load, because the register's own hold assertion sees the load.
