@@ -409,7 +409,7 @@ rewrote their lines, and M62 to M64 were drawn for the same units.
 beside it for part of the run. Its `make test` ran 290 of 290 runs in 293 s
 (1,616 s of CPU time). An earlier run of the same state, restricted to six
 cores (`taskset -c 2-7`) while two layouts, a proof and a second CI run
-shared the machine, took 1,920 s and stopped only at one mutant row whose
+shared the machine, took 1,920 s and failed only at one mutant row whose
 line number had moved, which was then corrected.
 
 The run restricted to two cores (`taskset -c 0,1`) was started on release
