@@ -349,7 +349,11 @@ gl:cm_gl_x_tb          Icarus from unknown state, control outputs known and at t
 The cover points of the coverage target are the ``CM_COVER`` statements of
 the RTL, listed below by unit. ``make coverage`` runs the test-table tests,
 the sequencer bench and the analyzer bench with 1,000 maps, and fails unless
-each point is hit and lines and branches reach 90%.
+each point is hit and lines and branches reach 90%. The fuse controller is
+reported as a block of its own over its four builds and the system bench,
+with the same rules. Its cover point c_records_saturate is excluded, because
+RECORDS clears at every load and an array of 2,048 fuses holds at most 223
+records.
 
 ========== ================================================================================================================
 Unit       Cover points
