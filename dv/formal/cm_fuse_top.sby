@@ -59,9 +59,9 @@ load: abc bmc3
 reach: smtbmc yices
 
 [script]
-range: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
-load: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=1 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
-reach: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_formal_bind.sv cm_fuse_top_formal.sv
+range: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_bind.sv cm_fuse_top_formal.sv
+load: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=1 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_bind.sv cm_fuse_top_formal.sv
+reach: read_slang -D FORMAL -D CM_FUSE_LOAD_BOUND=164 --no-implicit-memories --top cm_fuse_top_formal -G LOAD_ONLY=0 cm_repair_pkg.sv cm_fuse_pkg.sv cm_fuse_chip_pkg.sv cm_rst_sync.sv cm_sync.sv cm_clk_gate.sv cm_gated_reg.sv cm_rf_1r1w_twin.sv cm_fuse_regs.sv cm_fuse_mac.sv cm_fuse_enc.sv cm_fuse_dec.sv cm_fuse_image.sv cm_fuse_dist.sv cm_fuse_ctrl_word.sv cm_fuse_ctrl_seq.sv cm_fuse_ctrl.sv cm_fuse_top.sv cm_fuse_mac_props.sv cm_fuse_mac_bind.sv cm_fuse_top_props.sv cm_fuse_top_bind.sv cm_fuse_top_formal.sv
 prep -top cm_fuse_top_formal
 simplemap t:$logic_and a:src=*cm_clk_gate.sv* %i
 formalff -declockgate
@@ -105,5 +105,5 @@ cm_rf_1r1w_twin.sv
 cm_fuse_mac_props.sv
 cm_fuse_mac_bind.sv
 cm_fuse_top_props.sv
-cm_fuse_top_formal_bind.sv
+cm_fuse_top_bind.sv
 cm_fuse_top_formal.sv

@@ -2,8 +2,14 @@
 // cm_fuse_top_bind.sv : attaches the range and load checker to the top
 // =============================================================================
 
+// The proofs define the load bound of their array and read strobe, derived
+// in the description of cm_fuse_top.sby
 bind cm_fuse_top cm_fuse_top_props #(
-    .ARRAY_BITS(ARRAY_BITS)
+`ifdef CM_FUSE_LOAD_BOUND
+    .LOAD_BOUND   (`CM_FUSE_LOAD_BOUND),
+    .LOAD_READ_MAX(T_READ_RESET),
+`endif
+    .ARRAY_BITS   (ARRAY_BITS)
 ) u_top_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
