@@ -169,12 +169,13 @@ module cm_mbist_top
   assign done_o       = status.done;
   assign go_o         = status.go;
 
-  // Handshakes fall with the reset input itself, because the internal reset
-  // follows it only at the second clock edge.
-  assign pready_o     = regs_pready && rst_ni;
-  assign fuse_ready_o = seq_fuse_ready && rst_ni && rst_n;
-  assign sig_valid_o  = rep_sig_valid && rst_ni;
-  assign exp_valid_o  = exp_valid && rst_ni;
+  // Handshakes are gated by the internal reset, which changes only at a clock
+  // edge, so a neighbour never sees one fall between edges. Until the edge at
+  // which it asserts, a transfer completes as out of reset.
+  assign pready_o     = regs_pready && rst_n;
+  assign fuse_ready_o = seq_fuse_ready && rst_n;
+  assign sig_valid_o  = rep_sig_valid && rst_n;
+  assign exp_valid_o  = exp_valid && rst_n;
 
   // ===========================================================================
   // Sequencer
@@ -217,7 +218,7 @@ module cm_mbist_top
       .sig_offer_o   (sig_offer),
       .sig_status_o  (sig_status),
       .sig_done_i    (sig_done),
-      .fuse_valid_i  (fuse_valid_i && rst_ni),
+      .fuse_valid_i  (fuse_valid_i && rst_n),
       .fuse_ready_o  (seq_fuse_ready),
       .fuse_mem_i    (fuse_mem_i),
       .fuse_repair_i (fuse_repair_i)
@@ -387,9 +388,7 @@ module cm_mbist_top
   `CM_ASSERT_KNOWN(a_sel_known, tbus_sel_o, clk_i, rst_n)
   `CM_ASSERT(a_done_go, go_o |-> done_o, clk_i, rst_n)
 
-  // The master sees PREADY after the reset-input gate, so a transfer held
-  // across a reset is judged here rather than in the register port
-  `CM_ASSERT(a_apb_enable_drop, psel_i && penable_i && pready_o |=> !penable_i, clk_i, rst_ni)
+  `CM_ASSERT(a_apb_enable_drop, psel_i && penable_i && pready_o |=> !penable_i, clk_i, rst_n)
 
   // The drain between phases relies on every operation below the sequencer
   // showing in pipe_busy
