@@ -235,7 +235,7 @@ pointer P, as below.
 4. A header whose marker is not all ones ends the data at P, whatever
    follows it. It is stray programmed bits, or a header cut by a reset, a
    supply loss or a failed fuse, and the next PROGRAM covers it with a
-   filler. STRAY_END is set in the status. This is safe because the
+   filler, unless a header fuse there never programs (section 7.4). STRAY_END is set in the status. This is safe because the
    controller never programs past a header that it did not complete, so
    only stray bits can lie beyond it.
 
@@ -411,7 +411,10 @@ being taken as complete.
 
 The outcome is FAILED with PROGRAM (or NO_SUPPLY) in the error register, and
 the dirty bits are kept. A closed array refuses PROGRAM until the next load.
-Repairs already fused still load.
+Repairs already fused still load. A header fuse that never programs
+therefore ends programming at that position for good. After every load the
+next PROGRAM fails there again and closes the array, so later repairs cannot
+be fused.
 
 8 Abort, reset and errors
 =========================

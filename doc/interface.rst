@@ -64,8 +64,9 @@ listed below.
 
 The start pin is synchronized by two flops that reset to high, so a pin
 held high through reset does not start a run, and an edge counts only after
-the pin has been sampled low at a clock edge after the internal reset
-releases. A rising edge of the synchronized pin starts a run while the
+the pin has been sampled low at a clock edge after the one at which the
+internal reset releases. ``start_i`` must be high for at least 2 cycles, and
+low for at least 2 cycles between pulses. A rising edge of the synchronized pin starts a run while the
 controller is idle and is ignored while it is busy (section 6.1). For the
 meeting rules of section 8, the edge happens in cycle P + 2, where P is the
 cycle at whose ending clock edge ``start_i`` is first sampled high, and it

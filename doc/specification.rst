@@ -104,8 +104,9 @@ status register.
    until it is taken or the run is aborted.
 8. Release. The memory's result is recorded and the selection returns to
    functional mode. Reads in flight retire, and the CAM and the export
-   stream drain, at the end of every pass, before the next pass or the
-   release.
+   stream drain, after the last main pass, after each spare pass and after
+   the verify passes, before the next phase or the release. The passes of
+   one phase follow each other within the turnaround of section 3.2.
 
 A memory's result is one of the values below.
 
@@ -155,6 +156,7 @@ consecutive addresses. At most 2 idle cycles separate the last operation of
 an element from the first operation of the next, and the same holds across
 a background change. A pause element holds the bus idle for exactly the
 programmed pause length, counted in cycles, in addition to that turnaround.
+A pause length of 0 acts as 1.
 
 For a fault-free memory of N words, every pass of March C- takes at most
 10N + 24 cycles from its first bus access to the first access of the next
@@ -181,7 +183,7 @@ analysis and the time the signature waits for the fuse controller.
 
 The built-in ROM holds March C- with 6 elements and 10N operations:
 {up(w0); up(r0,w1); up(r1,w0); down(r0,w1); down(r1,w0); up(r0)}.
-Elements with either order run up.
+Elements with either order run up. Its elements use fast-column stepping.
 
 The microcode store holds 64 words of 5 bits. Each word is one of the codes
 below; the interface document gives the bit layout.
@@ -495,8 +497,9 @@ cycle before it is examined.
 8.2 Spare passes
 ----------------
 
-Each spare records up to two failing positions and an overflow flag. A
-spare with overflow is bad. A spare row records physical bit columns (0 to
+Each spare records up to two distinct failing positions and an overflow
+flag. A position already recorded is not recorded again. A spare with
+overflow is bad. A spare row records physical bit columns (0 to
 W+1), taken from summaries with the spare-row flag. A spare column records
 physical rows, taken from summaries without the flag whose positions are W
 (spare column 0) or W+1 (spare column 1). A failing cell at a crossing of a
@@ -628,7 +631,9 @@ Abort stops the run at an operation boundary, retires the reads in flight,
 drops the CAM contents, cuts the export group in flight and withdraws a
 pending signature offer, whatever the ready inputs do. A pause, the program
 check and the analysis stop at once. The abort takes effect in the second
-access cycle of the ABORT write. It keeps the result of every memory that
+access cycle of the ABORT write. An operation, or the first memory's
+selection, issued in that cycle can still reach the bus in the next cycle.
+It keeps the result of every memory that
 is in or past its release phase in that cycle, and of a memory whose
 signature is taken at the edge ending that cycle, because the fuse
 controller then holds the signature. The other memories stay untested. Done

@@ -462,7 +462,10 @@ sequence.
 - A session cut in its body by a reset or a supply loss fails its CRC at
   every later load, so `load_ok_o` stays low although no repair is lost. A
   stray fuse in the length bit of weight 1,024 at a header position makes
-  every filler there at least 1,024 bits long.
+  every filler there at least 1,024 bits long. A marker or needed length
+  fuse of a header that never programs ends programming at that position
+  for good. Every later PROGRAM fails there and closes the array, so no
+  later repair can be fused, although the rest of the array may be blank.
 - The fuse controller's test plan lists the rules that its tests cover only
   in part in its gaps section: ARRAY_BITS is built at 2,048 and 256 only,
   `test_en_i` is raised only while the block is idle, a session longer than
