@@ -22,7 +22,8 @@ FORMAL_PROOFS := cm_cam:queue \
                  cm_fuse_top:reach
 
 # Proofs that do not decide yet. They run with the others and are listed in
-# the README's known issues, and their result does not fail make formal.
+# the README's known issues. One that ends undecided within its limit does not
+# fail make formal, while a counterexample or a run that does not finish does.
 FORMAL_KNOWN  := cm_fuse_top:range \
                  cm_fuse_top:load
 
@@ -37,8 +38,8 @@ FORMAL_SOURCES = $(wildcard $(FORMAL_DIR)/*.sby $(FORMAL_DIR)/*.sv) \
 # One proof
 # =============================================================================
 # A result line holds the name, engine, depth or "unbounded", the status and
-# the run time. Any status but PASS counts as a failure, timeouts and
-# undecided inductions included. The recipe itself never fails, so that every
+# the run time. A timeout or an unknown result is written as UNDECIDED and any
+# other status but PASS as FAIL. The recipe itself never fails, so that every
 # proof runs and the summary below decides.
 define FORMAL_RULE
 $(FORMAL_BUILD)/$(subst :,_,$(1)).result: $(FORMAL_SOURCES)
@@ -55,8 +56,12 @@ $(FORMAL_BUILD)/$(subst :,_,$(1)).result: $(FORMAL_SOURCES)
 	mode=$$$$(awk '$$$$1 == "mode" { print $$$$2 }' $$$$dir/config.sby 2>/dev/null); \
 	depth=$$$$(awk '$$$$1 == "depth" { print $$$$2 }' $$$$dir/config.sby 2>/dev/null); \
 	if [ "$$$$mode" = prove ]; then bound=unbounded; else bound="depth $$$${depth:-20}"; fi; \
-	[ "$$$$status" = PASS ] || status="FAIL ($$$$status)"; \
-	printf '%-16s %-20s %-10s %-14s %5d s\n' "$$$$name" "$$$$engine" "$$$$bound" "$$$$status" \
+	case "$$$$status" in \
+	  PASS) ;; \
+	  TIMEOUT|UNKNOWN) status="UNDECIDED ($$$$status)" ;; \
+	  *) status="FAIL ($$$$status)" ;; \
+	esac; \
+	printf '%-16s %-20s %-10s %-19s %5d s\n' "$$$$name" "$$$$engine" "$$$$bound" "$$$$status" \
 	  $$$$((end - start)) > $$@
 endef
 $(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(proof))))
@@ -67,13 +72,17 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(proof))))
 FORMAL_KNOWN_RESULTS = $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(subst :,_,$(FORMAL_KNOWN))))
 FORMAL_HELD_RESULTS  = $(filter-out $(FORMAL_KNOWN_RESULTS),$(FORMAL_RESULTS))
 
+# Every held proof must pass. A known proof must pass or end undecided.
 formal: $(FORMAL_RESULTS)
 	@cat $(FORMAL_RESULTS)
 	@passed=$$(grep -c ' PASS ' $(FORMAL_HELD_RESULTS) /dev/null | awk -F: '{ n += $$2 } END { print n }'); \
 	known=$$(grep -c ' PASS ' $(FORMAL_KNOWN_RESULTS) /dev/null | awk -F: '{ n += $$2 } END { print n }'); \
+	undecided=$$(grep -c ' UNDECIDED ' $(FORMAL_KNOWN_RESULTS) /dev/null | awk -F: '{ n += $$2 } END { print n }'); \
 	total=$(words $(FORMAL_HELD_RESULTS)); \
-	echo "$$passed passed, $$((total - passed)) failed; known issues: $$known of $(words $(FORMAL_KNOWN)) passed"; \
-	[ "$$passed" -eq "$$total" ]
+	failed=$$(($(words $(FORMAL_KNOWN)) - known - undecided)); \
+	echo "$$passed passed, $$((total - passed)) failed; known issues: $$known passed," \
+	  "$$undecided undecided, $$failed failed of $(words $(FORMAL_KNOWN))"; \
+	[ "$$passed" -eq "$$total" ] && [ "$$failed" -eq 0 ]
 
 # =============================================================================
 # Export progress at the full width

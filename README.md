@@ -431,10 +431,12 @@ sequence.
   second). The image alone takes 4,122, of which about 2,600 are the 32 x
   48 latch register file and its read multiplexer that the architecture
   places there.
-- Two proofs of the fuse controller do not decide within their limits. They
-  run in every `make formal` and do not fail it: the whole controller's
-  range rules (`cm_fuse_top:range`, PDR, 900 s) and the load bound
-  (`cm_fuse_top:load`, BMC to depth 171 at 64 fuses, 300 s). The pulse rules
+- Two proofs of the fuse controller do not decide within their limits, the
+  whole controller's range rules (`cm_fuse_top:range`, PDR, 900 s) and the
+  load bound (`cm_fuse_top:load`, BMC to depth 171 at 64 fuses, 300 s). They
+  run in every `make formal`, which reports them as undecided and does not
+  fail for that, but fails when either finds a counterexample or does not
+  run. The pulse rules
   are proved at the macro sequencer against the requester's window, the
   range checkers run as assertions in every fuse build and the system bench,
   and so does the load budget of 6,400 cycles. The load proof covers the
