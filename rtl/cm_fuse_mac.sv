@@ -71,7 +71,7 @@ module cm_fuse_mac
   // A program operation runs rounds of one margin read (READ, CHECK) and one
   // pulse for each bit that still reads 0 (PICK, START, PULSE). The shared
   // counter times the setup in SETUP, the pulse in PULSE and otherwise the
-  // hold after the last pulse, which runs on through later reads.
+  // hold after the setup or the last pulse, which runs on through later reads.
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_READ,
@@ -282,6 +282,7 @@ module cm_fuse_mac
 
       ST_SETUP: begin
         if (count_q == T_PGM_W'(1'b1)) begin
+          count_d  = timing_i.hold;
           done_d   = 1'b1;
           result_d = MAC_DONE;
           state_d  = ST_IDLE;
@@ -387,11 +388,15 @@ module cm_fuse_mac
   logic [ T_PGM_W-1:0] setup_width_q;
   logic [ SINCE_W-1:0] since_pulse_q;
   logic [ T_PGM_W-1:0] hold_width_q;
+  logic [ SINCE_W-1:0] since_setup_q;
+  logic [ T_PGM_W-1:0] setup_hold_q;
   logic                pulsed_q;
   logic                open_q;
   logic                pulse_inside;
+  logic                setup_end;
 
   assign pulse_inside = {1'b0, fuse_addr_o} >= window_lo_i && {1'b0, fuse_addr_o} < window_hi_i;
+  assign setup_end = pgm_en_q && SINCE_W'(enable_age_q) + SINCE_W'(1'b1) == SINCE_W'(setup_width_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,6 +416,8 @@ module cm_fuse_mac
       setup_width_q  <= '0;
       since_pulse_q  <= '0;
       hold_width_q   <= '0;
+      since_setup_q  <= '0;
+      setup_hold_q   <= '0;
       pulsed_q       <= 1'b0;
       open_q         <= 1'b0;
     end else begin
@@ -440,8 +447,29 @@ module cm_fuse_mac
       if (pulse_q) begin
         hold_width_q <= timing_i.hold;
       end
+
+      // Hold after the last setup cycle
+      if (!pgm_en_q) begin
+        since_setup_q <= '0;
+      end else if (setup_end) begin
+        since_setup_q <= SINCE_W'(1'b1);
+        setup_hold_q  <= timing_i.hold;
+      end else if (since_setup_q != '0) begin
+        since_setup_q <= since_setup_q + SINCE_W'(since_setup_q != '1);
+      end
     end
   end
+
+  // Hold after a setup with no pulse, counted from the last setup cycle
+  logic [T_PGM_W+1:0] setup_hold_total;
+  logic [T_PGM_W+1:0] setup_hold_span;
+  logic               setup_hold_over;
+  logic               setup_hold_kept;
+
+  assign setup_hold_total = (T_PGM_W + 2)'(count_q) + (T_PGM_W + 2)'(since_setup_q);
+  assign setup_hold_span  = (T_PGM_W + 2)'(setup_hold_q) + (T_PGM_W + 2)'(1'b1);
+  assign setup_hold_over  = since_setup_q > SINCE_W'(setup_hold_q);
+  assign setup_hold_kept  = (count_q == '0) ? setup_hold_over : setup_hold_total == setup_hold_span;
 
   // Request offered and not taken in the previous cycle
   logic                          req_wait_q;
@@ -512,6 +540,7 @@ module cm_fuse_mac
   `CM_ASSERT(a_pulse_enabled_before, !rise_pulse || pgm_en_prev_q, clk_i, rst_ni)
   `CM_ASSERT(a_pulse_setup, !rise_pulse || enable_age_q >= setup_width_q, clk_i, rst_ni)
   `CM_ASSERT(a_enable_hold, !(fall_enable && pulsed_q) || hold_over, clk_i, rst_ni)
+  `CM_ASSERT(a_enable_setup_hold, !(fall_enable && !pulsed_q) || setup_hold_over, clk_i, rst_ni)
   `CM_ASSERT(a_pulse_supply, !rise_pulse || supply_prev_q, clk_i, rst_ni)
   `CM_ASSERT(a_pulse_stop, !rise_pulse || !stop_prev_q, clk_i, rst_ni)
   `CM_ASSERT(a_pulse_window, !rise_pulse || inside_prev_q, clk_i, rst_ni)
@@ -537,6 +566,11 @@ module cm_fuse_mac
   `CM_ASSERT(a_setup_done, !pgm_en_q || state_q == ST_SETUP || enable_age_q >= setup_width_q,
              clk_i, rst_ni)
   `CM_ASSERT(a_hold_count, !(pgm_en_q && pulsed_q && !pulse_q) || hold_kept, clk_i, rst_ni)
+  `CM_ASSERT(a_setup_unpulsed, state_q != ST_SETUP || !pulsed_q, clk_i, rst_ni)
+  `CM_ASSERT(a_setup_since, !pgm_en_q || state_q == ST_SETUP || since_setup_q != '0, clk_i, rst_ni)
+  `CM_ASSERT(a_setup_hold_count,
+             !(pgm_en_q && !pulsed_q && !pulse_q && state_q != ST_SETUP) || setup_hold_kept, clk_i,
+             rst_ni)
   `CM_ASSERT(a_pending_masked, (pending_q & ~mask_q) == '0, clk_i, rst_ni)
   `CM_ASSERT(a_start_masked, state_q != ST_START || mask_q[fuse_addr_o[WORD_BIT_W-1:0]], clk_i,
              rst_ni)
@@ -575,6 +609,8 @@ module cm_fuse_mac
   `CM_COVER(c_stopped, done_o && result_o == MAC_STOPPED, clk_i, rst_ni)
   `CM_COVER(c_supply_lost_at_rise, rise_pulse && !supply_ok_i, clk_i, rst_ni)
   `CM_COVER(c_hold_wait, state_q == ST_HOLD && count_q > T_PGM_W'(1'b1), clk_i, rst_ni)
+  `CM_COVER(c_setup_hold_wait, state_q == ST_HOLD && !pulsed_q && count_q > T_PGM_W'(1'b1), clk_i,
+            rst_ni)
   `CM_COVER(c_enable_again, accept && req_op_i == MAC_ENABLE && pgm_en_q, clk_i, rst_ni)
   `CM_COVER(c_read_back_to_back, accept && bypass_q, clk_i, rst_ni)
   `CM_COVER(c_round_of_several, rise_pulse && pending_q != '0, clk_i, rst_ni)
