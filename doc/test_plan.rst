@@ -899,8 +899,8 @@ Proof                Properties                                             Size
 cm_fuse_mac:safety   10 on the macro port (pulse only in a PROGRAM, to a    64 fuses, inputs and  k-induction, unbounded
                      requested bit in the window, address held, program     timing free
                      enable held for its setup, supply good, exact width,
-                     quiet in reset) and the sequencer's 37 assertions
-cm_fuse_mac:reach    11 covers of the sequencer's operations                64 fuses              BMC cover, depth 24
+                     quiet in reset) and the sequencer's 41 assertions
+cm_fuse_mac:reach    12 covers of the sequencer's operations                64 fuses              BMC cover, depth 24
 cm_fuse_top:range    Pulses only while a PROGRAM runs, inside the window,   64 fuses, encoder,    PDR, unbounded, not
                      which lies above the append pointer and in the array   decoder, image free   decided (README)
 cm_fuse_top:load     load_done_o within 164 cycles of the reset release     64 fuses, T_READ 1,   BMC, depth 171, not

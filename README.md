@@ -393,7 +393,7 @@ coverage`, `make mutants`):
 | Top-level tests on the chip build, the short-pulse build, the test-table build and the build with an array of 256 fuses, with the formal checkers bound | 8 of 8, 56 of 56, 52 of 52 and 9 of 9 pass, no bound property fired |
 | System tests of the MBIST, the fuse controller, collars and macro models | 5 of 5 pass |
 | Register header in C and C++ | 168 checks without a failure |
-| Formal (`make formal`): macro sequencer at 64 fuses with every input and timing register free, every pulse inside a PROGRAM to a requested bit in the requester's window, with program enable held for its setup, the supply good, its exact width, and no strobe, pulse or enable in reset, together with the sequencer's own 37 assertions (k-induction, unbounded); macro sequencer reachability (cover, depth 24); whole controller reachability, a pulse and the load's end (cover, depth 70) | 3 of 3 proved (4 s, 27 s, 324 s) |
+| Formal (`make formal`): macro sequencer at 64 fuses with every input and timing register free, every pulse inside a PROGRAM to a requested bit in the requester's window, with program enable held for its setup, the supply good, its exact width, and no strobe, pulse or enable in reset, together with the sequencer's own 41 assertions (k-induction, unbounded); macro sequencer reachability (cover, depth 24); whole controller reachability, a pulse and the load's end (cover, depth 70) | 3 of 3 proved (4 s, 27 s, 324 s) |
 | Whole controller at 64 fuses: every pulse only while a PROGRAM runs, inside the window of the session or filler being programmed, which lies above the append pointer and inside the array (PDR, unbounded, `cm_fuse_top:range`) | Not decided within its limit of 900 s (known issues). Before the fix of design review finding H3 it found that fault's trace in 136 s |
 | Load bound at 64 fuses: `load_done_o` within 164 cycles of the reset release for any fuse contents (BMC, depth 171, `cm_fuse_top:load`) | Not decided within its limit of 300 s (known issues). The chip's budget of 6,400 cycles runs as an assertion in every fuse build |
 | Line, branch and cover-point coverage of the fuse controller's RTL (`make coverage`) | 100.0% lines (1,307), 100.0% branches (529), 59 of 59 cover points, with the exclusions and their reasons in `dv/coverage/exclusions.txt` (one cover point that no input sequence reaches) |
