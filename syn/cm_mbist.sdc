@@ -10,17 +10,18 @@ set clk_period 15.6
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 # =============================================================================
-# Port delays
+# Default port delays
 # =============================================================================
-# Each port is half of a flop-to-flop path to a neighbour on the same clock.
-# The neighbour keeps 30% of the period for its clock-to-output or setup and
-# the wire, which leaves 40% for a collar feed-through (bus to macro pins).
+# A port without a budget below is half of a flop-to-flop path to a
+# neighbour on the same clock. The neighbour keeps 30% of the period for its
+# clock-to-output or setup and the wire.
 set io_max [expr {0.3 * $clk_period}]
 
-# A neighbour hangs on the chip's balanced clock tree, which is at least as
-# deep as the controller's own (about 1.5 ns at the slow corner), so its data
-# changes no earlier than that after the ideal edge.
-set in_min 1.5
+# A neighbour's flops hang on the same balanced tree as this block's, and its
+# clock-to-output is positive, so its data cannot change before the ideal edge.
+# Its insertion delay is not counted, because the fast corner's is smaller
+# than the slow corner's and the hold check binds at the fast corner.
+set in_min 0.0
 
 # A receiver on that tree samples at the insertion delay at which this block
 # launches, and the library's clock-to-output exceeds its hold time.
@@ -36,6 +37,75 @@ set_output_delay -clock clk_i -min $out_min [all_outputs]
 # Neighbour drive and load
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_inputs
 set_load 0.01 [all_outputs]
+
+# =============================================================================
+# Test bus budgets
+# =============================================================================
+# The return channel is combinational through eight collars between two
+# registers, and the selection and request pass the return-only stages as
+# wires on their way to the last eight collars. Both chains must fit one
+# period at the slow corner, so each block gets its own share of it.
+
+# Return channel
+set ret_launch  4.0 ;# macro read data, or a stage's ret_o, valid after the edge
+set ret_wire    0.4 ;# wire between neighbours, nine in a segment
+set ret_collar  0.6 ;# collar ret_i or mem_rdata_i to ret_o, eight in a segment
+set ret_capture 2.6 ;# controller tbus_rdata_i, or a stage's ret_i, to its register
+
+# Selection and request
+set req_launch  3.0 ;# controller tbus_sel_o and tbus_req_o valid after the edge
+set req_wire    1.5 ;# wire along a group of eight collars, four to the last
+set req_stage   0.8 ;# stage sel_i and req_i to sel_o and req_o, three to the last
+set req_collar  1.5 ;# collar bus or functional inputs to its mem_* outputs
+set req_setup   1.0 ;# macro setup
+
+set ret_chain [expr {$ret_launch + 9 * $ret_wire + 8 * $ret_collar + $ret_capture}]
+set req_chain [expr {$req_launch + 4 * $req_wire + 3 * $req_stage + $req_collar + $req_setup}]
+if {$ret_chain > $clk_period || $req_chain > $clk_period} {
+  error "test bus budgets exceed the period: return $ret_chain ns, request $req_chain ns"
+}
+
+# Latest arrival at collar 0, the end of a segment, and at the last group of
+# collars, behind three stages
+set ret_at_collar [expr {$ret_launch + 8 * $ret_wire + 7 * $ret_collar}]
+set req_at_collar [expr {$req_launch + 4 * $req_wire + 3 * $req_stage}]
+set req_at_stage  [expr {$req_launch + 3 * $req_wire + 2 * $req_stage}]
+
+proc bus_input {delay patterns} {
+  set ports [get_ports -quiet $patterns]
+  if {[llength $ports] > 0} {
+    set_input_delay -clock clk_i -max $delay $ports
+  }
+}
+
+proc bus_output {delay patterns} {
+  set ports [get_ports -quiet $patterns]
+  if {[llength $ports] > 0} {
+    set_output_delay -clock clk_i -max $delay $ports
+  }
+}
+
+# Controller
+bus_input  [expr {$clk_period - $ret_capture}] tbus_rdata_i
+bus_output [expr {$clk_period - $req_launch}] {tbus_sel_o tbus_req_o}
+
+# Bus stage, told apart from a collar by its selection input
+if {[llength [get_ports -quiet sel_i]] > 0} {
+  bus_input  [expr {$clk_period - $ret_capture}] ret_i
+  bus_output [expr {$clk_period - $ret_launch}] ret_o
+  bus_input  $req_at_stage {sel_i req_i}
+  bus_output [expr {$clk_period - $req_at_stage - $req_stage}] {sel_o req_o}
+}
+
+# Collar. Its functional inputs share the macro multiplexer with the bus, and
+# its functional read data is the macro's read data passed on.
+if {[llength [get_ports -quiet tbus_sel_i]] > 0} {
+  bus_input  $ret_at_collar {ret_i mem_rdata_i}
+  bus_output [expr {$clk_period - $ret_at_collar - $ret_collar}] {ret_o func_rdata_o}
+  bus_input  $req_at_collar {tbus_sel_i tbus_req_i func_ce_i func_we_i func_addr_i func_wdata_i}
+  bus_output [expr {$clk_period - $req_at_collar - $req_collar}] \
+    {mem_ce_o mem_we_o mem_addr_o mem_wdata_o mem_row_en_o mem_row_o mem_io_en_o mem_io_pos_o}
+}
 
 # =============================================================================
 # Exceptions
