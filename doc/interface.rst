@@ -151,6 +151,42 @@ input ORed with the read data of its own test-mode read (zero-extended to
 zero otherwise. The first collar's output drives ``tbus_rdata_i``, and the
 last collar's input is tied to zero.
 
+A collar's paths from ``ret_i`` and ``mem_rdata_i`` to ``ret_o`` are
+combinational. In the chip, the bus stages after collars 7, 15 and 23 cut
+the channel into four segments of eight collars (section 3.4). A segment
+starts at a macro's read data or at a stage's return register and ends, one
+clock cycle later, at the controller's or the next stage's return register.
+The read data of the farthest macro of a segment therefore passes eight
+collars and nine wires. The budget of a segment at the slow corner,
+counted from the ideal clock edge, is listed below.
+
+.. table:: Return channel budget of one segment, slow corner
+
+   ============================================================ ===== ======= ========
+   Term                                                         Count Each    Total
+   ============================================================ ===== ======= ========
+   Macro read data valid at ``mem_rdata_i``, or stage ``ret_o``  1     4.0 ns  4.0 ns
+   Wire between neighbours                                      9     0.4 ns  3.6 ns
+   Collar, ``ret_i`` or ``mem_rdata_i`` to ``ret_o``            8     0.6 ns  4.8 ns
+   ``tbus_rdata_i``, or stage ``ret_i``, to its register        1     2.6 ns  2.6 ns
+   Sum                                                                        15.0 ns
+   Left for clock skew of the 15.6 ns period                                  0.6 ns
+   ============================================================ ===== ======= ========
+
+The chip must deliver every macro's read data to its collar within 4.0 ns
+of the clock edge and keep each wire of the channel within 0.4 ns, from a
+macro to its collar, between neighbouring collars and from the first
+collar of a segment to the register behind it. The collar passes the
+macro's read data to ``func_rdata_o`` within the same 0.6 ns. Each block is
+laid out with port delays that leave it exactly its own terms, so a collar
+sees ``ret_i`` and ``mem_rdata_i`` arrive at 11.4 ns, the latest arrival at
+the first collar of a segment.
+
+Hold is checked at the fast corner with inputs that may change from the
+clock edge at the block's clock pin on, and with outputs that need no time
+after it. This holds when the chip's clock tree reaches the flops of all
+blocks with the same insertion delay.
+
 3.4 Bus stage
 -------------
 
@@ -180,6 +216,34 @@ its registers reset at the same edge as the controller's, its return
 register resets to zero, and its selection and request registers reset to
 idle. Its reset input is the controller's, so a stage is never reset
 alone.
+
+The chip places return-only stages, with ``REQ_STAGE`` clear, after collars
+7, 15 and 23, as the ``stages`` field of its memory table (1 for memories 8
+to 15, 2 for 16 to 23 and 3 for 24 to 31) requires. The selection and
+request pass such a stage as wires, so they reach collars 24 to 31 in the
+cycle in which the controller drives them. Their budget to the macros of
+those collars at the slow corner is listed below.
+
+.. table:: Selection and request budget to collars 24 to 31, slow corner
+
+   ============================================================== ===== ======= ========
+   Term                                                           Count Each    Total
+   ============================================================== ===== ======= ========
+   Controller ``tbus_sel_o`` and ``tbus_req_o`` valid              1     3.0 ns  3.0 ns
+   Wire along a group of eight collars                            4     1.5 ns  6.0 ns
+   Stage, ``sel_i`` and ``req_i`` to ``sel_o`` and ``req_o``      3     0.8 ns  2.4 ns
+   Collar, ``tbus_sel_i`` and ``tbus_req_i`` to its ``mem_*``     1     2.0 ns  2.0 ns
+   Macro setup                                                    1     1.0 ns  1.0 ns
+   Sum                                                                          14.4 ns
+   Left for clock skew of the 15.6 ns period                                    1.2 ns
+   ============================================================== ===== ======= ========
+
+The chip must keep the wire from the controller or a stage to every collar
+of the group behind it within 1.5 ns and use macros whose input setup time
+is at most 1.0 ns. A collar's functional inputs share its path to the
+macro, so the chip's functional logic must deliver them within 11.4 ns of
+the clock edge, the arrival of the selection and request at collars 24 to
+31.
 
 4 Collar
 ========

@@ -52,11 +52,12 @@ set ret_wire    0.4 ;# wire between neighbours, nine in a segment
 set ret_collar  0.6 ;# collar ret_i or mem_rdata_i to ret_o, eight in a segment
 set ret_capture 2.6 ;# controller tbus_rdata_i, or a stage's ret_i, to its register
 
-# Selection and request
+# Selection and request. The collar's share is the largest because its
+# test-mode select fans out to every macro input.
 set req_launch  3.0 ;# controller tbus_sel_o and tbus_req_o valid after the edge
 set req_wire    1.5 ;# wire along a group of eight collars, four to the last
 set req_stage   0.8 ;# stage sel_i and req_i to sel_o and req_o, three to the last
-set req_collar  1.5 ;# collar bus or functional inputs to its mem_* outputs
+set req_collar  2.0 ;# collar bus or functional inputs to its mem_* outputs
 set req_setup   1.0 ;# macro setup
 
 set ret_chain [expr {$ret_launch + 9 * $ret_wire + 8 * $ret_collar + $ret_capture}]
@@ -65,8 +66,8 @@ if {$ret_chain > $clk_period || $req_chain > $clk_period} {
   error "test bus budgets exceed the period: return $ret_chain ns, request $req_chain ns"
 }
 
-# Latest arrival at collar 0, the end of a segment, and at the last group of
-# collars, behind three stages
+# Latest arrivals: the return at the first collar of a segment, the
+# selection and request at collars 24 to 31 and at the third stage
 set ret_at_collar [expr {$ret_launch + 8 * $ret_wire + 7 * $ret_collar}]
 set req_at_collar [expr {$req_launch + 4 * $req_wire + 3 * $req_stage}]
 set req_at_stage  [expr {$req_launch + 3 * $req_wire + 2 * $req_stage}]

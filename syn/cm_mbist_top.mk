@@ -2,7 +2,8 @@
 # cm_mbist_top.mk : OpenROAD flow configuration of every block
 # =============================================================================
 
-# CM_BLOCK selects the block: controller, collar, tbus_stage or fuse
+# CM_BLOCK selects the block: controller, collar, tbus_stage, tbus_stage_req
+# or fuse
 CM_ROOT  ?= $(abspath $(dir $(DESIGN_CONFIG))..)
 CM_BLOCK ?= controller
 
@@ -55,15 +56,28 @@ else ifeq ($(CM_BLOCK),collar)
   export DIE_AREA           = 0 0 560 560
   export CORE_AREA          = 40 40 520 520
   export PLACE_DENSITY      = 0.40
+  export IO_CONSTRAINTS     = $(CM_ROOT)/syn/cm_collar_pins.tcl
 
-else ifeq ($(CM_BLOCK),tbus_stage)
-  # With the request stage, as placed after the eighth collar
+  # The feed-throughs are timed from the clock edge at both ends, which
+  # already bounds hold along a chain of collars. A hold margin would pad
+  # every return and write-data bit with delay that its setup budget lacks.
+  export HOLD_SLACK_MARGIN  = 0
+
+else ifneq ($(filter tbus_stage tbus_stage_req,$(CM_BLOCK)),)
+  # tbus_stage is return-only, as the chip places it after collars 7, 15 and
+  # 23, and passes the selection and request through as wires.
+  # tbus_stage_req registers them as well, which the chip does not use.
   export DESIGN_NAME        = cm_mbist_tbus_stage
   export VERILOG_FILES      = $(call cm_rtl,cm_mbist_tbus_stage)
-  export VERILOG_TOP_PARAMS = REQ_STAGE 1
+  export VERILOG_TOP_PARAMS = REQ_STAGE $(if $(filter tbus_stage_req,$(CM_BLOCK)),1,0)
   export DIE_AREA           = 0 0 440 440
   export CORE_AREA          = 40 40 400 400
   export PLACE_DENSITY      = 0.40
+
+  # Hold as for the collar, and a hold buffer on every registered input
+  export HOLD_SLACK_MARGIN    = 0
+  export PRE_CTS_TCL          = $(CM_ROOT)/syn/cm_hold_buffers.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(CM_ROOT)/syn/cm_hold_buffers.tcl
 
 else ifeq ($(CM_BLOCK),fuse)
   # The repair-fuse controller; the fuse macro stays outside the block
@@ -82,5 +96,5 @@ else ifeq ($(CM_BLOCK),fuse)
   export FASTROUTE_TCL    = $(CM_ROOT)/syn/cm_fastroute.tcl
 
 else
-  $(error CM_BLOCK must be controller, collar, tbus_stage or fuse)
+  $(error CM_BLOCK must be controller, collar, tbus_stage, tbus_stage_req or fuse)
 endif

@@ -40,7 +40,11 @@ BLOCKS = {
     "fuse": ("cm_fuse_top", 6000, FUSE_UNITS),
     "collar": ("cm_mbist_collar", 1500, []),
     "tbus_stage": ("cm_mbist_tbus_stage", None, []),
+    "tbus_stage_req": ("cm_mbist_tbus_stage", None, []),
 }
+
+# Kinds of hold path that the layout check reports at the fast corner
+HOLD_KINDS = ["input to register", "register to register", "register to output", "input to output"]
 
 TOP_LEVEL = "top level"
 HEADER = re.compile(r"^=== (.+) ===$")
@@ -48,6 +52,8 @@ CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+(cells|sg13g2_buf_\d+)$")
 SLACK = re.compile(r"^\s+(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)$")
 UNROUTED = re.compile(r"^unrouted nets (\d+)$")
 BORROW = re.compile(r"^(max|actual) time borrow\s+(-?\d+\.\d+)$")
+POINT = re.compile(r"^(Startpoint|Endpoint): (\S+)")
+PORT = re.compile(r"^port (.+) need (-?\d+\.\d+) budget (-?\d+\.\d+)$")
 
 
 class ReportError(Exception):
@@ -100,35 +106,63 @@ def parse_stat(path, top):
     return units
 
 
-def parse_sections(path):
-    """Worst slack of each section, None where no path was found. A path
-    into a latch counts with the time that it could still borrow."""
-    sections = {}
-    name = None
-    unrouted = None
-    borrow = None
-    for line in read(path):
-        if line.startswith("section "):
-            name = line[len("section "):]
-            sections[name] = []
-            continue
-        slack = SLACK.match(line)
-        limit = BORROW.match(line)
-        nets = UNROUTED.match(line)
-        if slack and name is not None:
-            sections[name].append(float(slack.group(1)))
-        elif "slack" in line and "(" in line:
-            raise ReportError(f"{path}: unparsed slack line {line!r}")
-        elif limit and limit.group(1) == "max":
-            borrow = float(limit.group(2))
-        elif limit and borrow is not None and sections.get(name):
-            sections[name][-1] = borrow - float(limit.group(2))
-            borrow = None
-        elif limit:
-            raise ReportError(f"{path}: borrowed time without its path or limit")
-        elif nets:
-            unrouted = int(nets.group(1))
-    return {key: min(values, default=None) for key, values in sections.items()}, unrouted
+class Sections:
+    """Worst slack of each section of a timing report, None where no path was
+    found, with the start and end points of that path. A path into a latch
+    counts with the time that it could still borrow."""
+
+    def __init__(self, path):
+        self.slacks = {}
+        self.points = {}
+        self.ports = []
+        self.unrouted = None
+        name = None
+        borrow = None
+        point = {}
+        for line in read(path):
+            if line.startswith("section "):
+                name = line[len("section "):]
+                self.slacks[name] = []
+                self.points[name] = []
+                continue
+            slack = SLACK.match(line)
+            limit = BORROW.match(line)
+            ends = POINT.match(line)
+            port = PORT.match(line)
+            nets = UNROUTED.match(line)
+            if ends:
+                point[ends.group(1)] = ends.group(2)
+            elif slack and name is not None:
+                self.slacks[name].append(float(slack.group(1)))
+                self.points[name].append((point.get("Startpoint"), point.get("Endpoint")))
+                point = {}
+            elif "slack" in line and "(" in line:
+                raise ReportError(f"{path}: unparsed slack line {line!r}")
+            elif limit and limit.group(1) == "max":
+                borrow = float(limit.group(2))
+            elif limit and borrow is not None and self.slacks.get(name):
+                self.slacks[name][-1] = borrow - float(limit.group(2))
+                borrow = None
+            elif limit:
+                raise ReportError(f"{path}: borrowed time without its path or limit")
+            elif port:
+                self.ports.append((port.group(1), float(port.group(2)), float(port.group(3))))
+            elif nets:
+                self.unrouted = int(nets.group(1))
+
+    def slack(self, name):
+        if name not in self.slacks:
+            raise ReportError(f"timing section {name} missing")
+        return min(self.slacks[name], default=None)
+
+    def worst_path(self, name):
+        slack = self.slack(name)
+        if slack is None:
+            return None
+        start, end = self.points[name][self.slacks[name].index(slack)]
+        if start is None or end is None:
+            raise ReportError(f"timing section {name}: path without start or end point")
+        return slack, start, end
 
 
 def metric(path, key):
@@ -136,12 +170,6 @@ def metric(path, key):
     if key not in metrics:
         raise ReportError(f"{path}: metric {key} missing")
     return metrics[key]
-
-
-def slack_of(sections, name):
-    if name not in sections:
-        raise ReportError(f"timing section {name} missing")
-    return sections[name]
 
 
 def text(slack):
@@ -154,9 +182,9 @@ def text(slack):
 def report_synthesis(block, reports):
     top, total_budget, budgets = BLOCKS[block]
     units = parse_stat(reports / "synth_stat.txt", top)
-    sections, _ = parse_sections(reports / "synth_timing.rpt")
-    worst = slack_of(sections, "worst")
-    latches = slack_of(sections, "latches")
+    sections = Sections(reports / "synth_timing.rpt")
+    worst = sections.slack("worst")
+    latches = sections.slack("latches")
     if worst is None:
         raise ReportError("no data path was timed")
 
@@ -172,7 +200,7 @@ def report_synthesis(block, reports):
         cells = sum(units[member]["cells"] for member in members)
         # Units below the first level are timed with their parent
         timed = [member for member in members if member != TOP_LEVEL and "." not in member]
-        slacks = [slack_of(sections, f"unit {member}") for member in timed]
+        slacks = [sections.slack(f"unit {member}") for member in timed]
         slacks = [slack for slack in slacks if slack is not None]
         slack = text(min(slacks, default=None)) if timed else "-"
         limit = "" if budget is None else f"{budget:>7}"
@@ -199,7 +227,8 @@ def report_layout(block, reports, logs):
     core = metric(final, "finish__design__core__area")
     utilization = metric(final, "finish__design__instance__utilization")
     drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-    sections, unrouted = parse_sections(reports / "layout_check.rpt")
+    sections = Sections(reports / "layout_check.rpt")
+    unrouted = sections.unrouted
     if unrouted is None:
         raise ReportError("count of unrouted nets missing")
 
@@ -210,18 +239,36 @@ def report_layout(block, reports, logs):
     failed = False
     for scene in ["slow", "fast"]:
         for delay, check in [("max", "setup"), ("min", "hold")]:
-            slack = slack_of(sections, f"{delay} {scene}")
+            slack = sections.slack(f"{delay} {scene}")
             if slack is None:
                 raise ReportError(f"no {check} path was timed at the {scene} corner")
             print(f"  {f'Worst {check} slack, {scene}':<28} {text(slack)}")
             failed |= slack < 0.0
     for scene in ["slow", "fast"]:
-        left = slack_of(sections, f"latches {scene}")
+        left = sections.slack(f"latches {scene}")
         if left is not None:
             print(f"  {f'Latch borrow left, {scene}':<28} {text(left)}")
             failed |= left < 0.0
     print(f"  {'Unrouted nets':<28} {unrouted}")
     print(f"  {'Router DRC violations':<28} {drc}")
+
+    print("  Worst hold path of each kind, fast corner")
+    for kind in HOLD_KINDS:
+        worst = sections.worst_path(f"hold fast {kind}")
+        if worst is None:
+            print(f"    {kind:<24} no path")
+        else:
+            slack, start, end = worst
+            print(f"    {kind:<24} {text(slack)}  {start} to {end}")
+            failed |= slack < 0.0
+
+    if sections.ports:
+        print("  Test bus paths, slow corner")
+        print(f"    {'Path':<40} {'Needs':>9} {'Budget':>9}")
+        for label, need, budget in sections.ports:
+            over = "  over budget" if need > budget else ""
+            print(f"    {label:<40} {need:>6.3f} ns {budget:>6.3f} ns{over}")
+            failed |= need > budget
     return failed or unrouted > 0 or drc > 0
 
 

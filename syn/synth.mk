@@ -5,7 +5,7 @@
 SYN_BUILD   ?= $(BUILD)/syn
 SYN_CONFIG  := $(abspath syn/cm_mbist_top.mk)
 SYN_BLOCKS  ?= controller collar fuse
-PNR_BLOCKS  ?= collar tbus_stage controller fuse
+PNR_BLOCKS  ?= collar tbus_stage tbus_stage_req controller fuse
 PYTHON      ?= python3
 
 # One flow run of a block; abc hangs with a long TMPDIR
@@ -14,10 +14,11 @@ syn_flow = env TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) C
 
 syn_reports = $(SYN_BUILD)/$(1)/reports/ihp-sg13g2/$(2)/base
 
-syn_top_controller := cm_mbist_top
-syn_top_collar     := cm_mbist_collar
-syn_top_tbus_stage := cm_mbist_tbus_stage
-syn_top_fuse       := cm_fuse_top
+syn_top_controller     := cm_mbist_top
+syn_top_collar         := cm_mbist_collar
+syn_top_tbus_stage     := cm_mbist_tbus_stage
+syn_top_tbus_stage_req := cm_mbist_tbus_stage
+syn_top_fuse           := cm_fuse_top
 
 .PHONY: synth pnr syn-flow-home $(addprefix synth-,$(PNR_BLOCKS)) $(addprefix pnr-,$(PNR_BLOCKS))
 
