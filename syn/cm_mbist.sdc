@@ -106,6 +106,13 @@ if {[llength [get_ports -quiet tbus_sel_i]] > 0} {
   bus_input  $req_at_collar {tbus_sel_i tbus_req_i func_ce_i func_we_i func_addr_i func_wdata_i}
   bus_output [expr {$clk_period - $req_at_collar - $req_collar}] \
     {mem_ce_o mem_we_o mem_addr_o mem_wdata_o mem_row_en_o mem_row_o mem_io_en_o mem_io_pos_o}
+
+  # The read enable of the collar's own data comes from its register. At the
+  # farthest collar of a segment it must reach ret_o as early as the macro's
+  # read data does. The maximum delay to an output includes its output delay.
+  set own_read_at_ret [expr {$ret_launch + $ret_wire + $ret_collar}]
+  set_max_delay [expr {$own_read_at_ret + $clk_period - $ret_at_collar - $ret_collar}] \
+    -from [all_registers] -to [get_ports ret_o]
 }
 
 # =============================================================================

@@ -81,14 +81,16 @@ proc port_need {report label starts stops} {
     }
   }
 
-  set period [get_property [get_clocks clk_i] period]
-  set budget $period
+  # A register's own clock and setup count against the path, an output's
+  # output delay or a maximum delay does not
+  if {[$path_end is_check]} {
+    set budget [get_property [get_clocks clk_i] period]
+  } else {
+    set budget [sta::time_sta_ui [$path_end data_required_time]]
+  }
   set start_path [[$path_end path] start_path]
   if {[[$start_path pin] is_top_level_port]} {
     set budget [expr {$budget - [sta::time_sta_ui [$start_path arrival]]}]
-  }
-  if {[$path_end is_output_delay]} {
-    set budget [expr {$budget - $period + [sta::time_sta_ui [$path_end data_required_time]]}]
   }
   set need [expr {$budget - [sta::time_sta_ui [$path_end slack]]}]
 
