@@ -158,30 +158,33 @@ the channel into four segments of eight collars (section 3.4). A segment
 starts at a macro's read data or at a stage's return register and ends, one
 clock cycle later, at the controller's or the next stage's return register.
 The read data of the farthest macro of a segment therefore passes eight
-collars and nine wires. The budget of a segment at the slow corner,
-counted from the ideal clock edge, is listed below.
+collars and the wire along the whole group. The budget of a segment at the
+slow corner, counted from the ideal clock edge, is listed below.
 
 .. table:: Return channel budget of one segment, slow corner
 
    ============================================================ ===== ======= ========
    Term                                                         Count Each    Total
    ============================================================ ===== ======= ========
-   Macro read data valid at ``mem_rdata_i``, or stage ``ret_o``  1     4.0 ns  4.0 ns
-   Wire between neighbours                                      9     0.4 ns  3.6 ns
+   Macro read data valid at ``mem_rdata_i``, or stage ``ret_o``  1     6.0 ns  6.0 ns
+   Wire along the group of eight collars                        1     1.5 ns  1.5 ns
    Collar, ``ret_i`` or ``mem_rdata_i`` to ``ret_o``            8     0.6 ns  4.8 ns
    ``tbus_rdata_i``, or stage ``ret_i``, to its register        1     2.6 ns  2.6 ns
-   Sum                                                                        15.0 ns
-   Left for clock skew of the 15.6 ns period                                  0.6 ns
+   Sum                                                                        14.9 ns
+   Left for clock skew of the 15.6 ns period                                  0.7 ns
    ============================================================ ===== ======= ========
 
-The chip must deliver every macro's read data to its collar within 4.0 ns
-of the clock edge and keep each wire of the channel within 0.4 ns, from a
-macro to its collar, between neighbouring collars and from the first
-collar of a segment to the register behind it. The collar passes the
-macro's read data to ``func_rdata_o`` within the same 0.6 ns. Each block is
-laid out with port delays that leave it exactly its own terms, so a collar
-sees ``ret_i`` and ``mem_rdata_i`` arrive at 11.4 ns, the latest arrival at
-the first collar of a segment.
+The chip must deliver every macro's read data to its collar within 6.0 ns
+of the clock edge and keep the wires of one segment, between neighbouring
+collars and from the first collar to the register behind it, within 1.5 ns
+in all. The return channel and the selection and request (section 3.4) run
+along the same group, so both budgets use the same wire term. The collar
+passes the macro's read data to ``func_rdata_o`` within the same 0.6 ns.
+Each block is laid out with port delays that leave it exactly its own
+terms, so a collar sees ``ret_i`` and ``mem_rdata_i`` arrive at 11.7 ns,
+the latest arrival at the first collar of a segment, and the read enable of
+its own data must reach ``ret_o`` within 6.6 ns, as the farthest collar's
+macro data does.
 
 Hold is checked at the fast corner with inputs that may change from the
 clock edge at the block's clock pin on, and with outputs that need no time

@@ -44,33 +44,33 @@ set_load 0.01 [all_outputs]
 # The return channel is combinational through eight collars between two
 # registers, and the selection and request pass the return-only stages as
 # wires on their way to the last eight collars. Both chains must fit one
-# period at the slow corner, so each block gets its own share of it.
+# period at the slow corner, so each block gets its own share of it. Both
+# run along the same groups of eight collars, so they share one wire term.
+set group_wire  1.5 ;# wire along a group of eight collars and its stage
 
 # Return channel
-set ret_launch  4.0 ;# macro read data, or a stage's ret_o, valid after the edge
-set ret_wire    0.4 ;# wire between neighbours, nine in a segment
+set ret_launch  6.0 ;# macro read data at mem_rdata_i, or a stage's ret_o, valid
 set ret_collar  0.6 ;# collar ret_i or mem_rdata_i to ret_o, eight in a segment
 set ret_capture 2.6 ;# controller tbus_rdata_i, or a stage's ret_i, to its register
 
 # Selection and request. The collar's share is the largest because its
 # test-mode select fans out to every macro input.
 set req_launch  3.0 ;# controller tbus_sel_o and tbus_req_o valid after the edge
-set req_wire    1.5 ;# wire along a group of eight collars, four to the last
 set req_stage   0.8 ;# stage sel_i and req_i to sel_o and req_o, three to the last
 set req_collar  2.0 ;# collar bus or functional inputs to its mem_* outputs
 set req_setup   1.0 ;# macro setup
 
-set ret_chain [expr {$ret_launch + 9 * $ret_wire + 8 * $ret_collar + $ret_capture}]
-set req_chain [expr {$req_launch + 4 * $req_wire + 3 * $req_stage + $req_collar + $req_setup}]
+set ret_chain [expr {$ret_launch + $group_wire + 8 * $ret_collar + $ret_capture}]
+set req_chain [expr {$req_launch + 4 * $group_wire + 3 * $req_stage + $req_collar + $req_setup}]
 if {$ret_chain > $clk_period || $req_chain > $clk_period} {
   error "test bus budgets exceed the period: return $ret_chain ns, request $req_chain ns"
 }
 
 # Latest arrivals: the return at the first collar of a segment, the
 # selection and request at collars 24 to 31 and at the third stage
-set ret_at_collar [expr {$ret_launch + 8 * $ret_wire + 7 * $ret_collar}]
-set req_at_collar [expr {$req_launch + 4 * $req_wire + 3 * $req_stage}]
-set req_at_stage  [expr {$req_launch + 3 * $req_wire + 2 * $req_stage}]
+set ret_at_collar [expr {$ret_launch + $group_wire + 7 * $ret_collar}]
+set req_at_collar [expr {$req_launch + 4 * $group_wire + 3 * $req_stage}]
+set req_at_stage  [expr {$req_launch + 3 * $group_wire + 2 * $req_stage}]
 
 proc bus_input {delay patterns} {
   set ports [get_ports -quiet $patterns]
@@ -110,7 +110,7 @@ if {[llength [get_ports -quiet tbus_sel_i]] > 0} {
   # The read enable of the collar's own data comes from its register. At the
   # farthest collar of a segment it must reach ret_o as early as the macro's
   # read data does. The maximum delay to an output includes its output delay.
-  set own_read_at_ret [expr {$ret_launch + $ret_wire + $ret_collar}]
+  set own_read_at_ret [expr {$ret_launch + $ret_collar}]
   set_max_delay [expr {$own_read_at_ret + $clk_period - $ret_at_collar - $ret_collar}] \
     -from [all_registers] -to [get_ports ret_o]
 }
