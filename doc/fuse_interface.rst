@@ -96,16 +96,21 @@ The repair value ``cm_repair_t`` (48 bits) is listed below.
 
 The reset input is taken through two flops, so the internal reset asserts at
 the second rising clock edge after ``rst_ni`` falls and releases at the second
-after it rises. From the cycle in which ``rst_ni`` is low until the internal
-reset releases, ``pready_o``, ``sig_ready_o``, ``rep_valid_o``,
-``load_done_o``, ``load_ok_o``, ``irq_o``, ``fuse_read_o``, ``fuse_pulse_o``
-and ``fuse_pgm_en_o`` are low, so no transfer happens on any port. The
-power-up load starts in the first cycle after the release, so signature ready
-stays low until its read passes end. A signature held valid through the reset
-is taken after the load's read passes. An APB transfer in progress when
-``rst_ni`` falls is never completed, and a master that still holds PSEL and
-PENABLE when the internal reset releases is seen as a new transfer whose
-first access cycle is the first cycle after the release.
+after it rises, and it changes only at clock edges. ``rst_ni`` must be low for
+at least 2 cycles. While the internal reset is active, ``pready_o``,
+``sig_ready_o``, ``rep_valid_o``, ``load_done_o``, ``load_ok_o`` and ``irq_o``
+are low and ``sig_valid_i`` and ``rep_ready_i`` are ignored, so no transfer
+happens on any port. Before it asserts every port works as out of reset, and a
+transfer at one of those edges completes on both sides. After power-up the
+handshake and status outputs are undefined until the internal reset first
+asserts. ``fuse_read_o``, ``fuse_pulse_o`` and ``fuse_pgm_en_o`` are low from
+the moment ``rst_ni`` falls until the internal reset releases. The power-up
+load starts in the first cycle after the release, so signature ready stays low
+until its read passes end. A signature held valid through the reset is taken
+after the load's read passes. An APB transfer in progress when the internal
+reset asserts is never completed, and a master that still holds PSEL and
+PENABLE when the internal reset releases is seen as a new transfer whose first
+access cycle is the first cycle after the release.
 
 ``test_en_i`` opens every clock gate of the image's register file, so that a
 scan test sees its latches follow the write data register, and the clock
@@ -280,6 +285,9 @@ each takes effect as it would alone.
    Reset during a pulse                               Pulse ends in the cycle ``rst_ni`` falls
    Reset during a load or a distribution              Load starts again after the release, every valid entry
                                                       is sent again
+   Transfer and a reset                               One at an edge before the internal reset asserts
+                                                      completes on both sides, none while it is active
+                                                      (section 2.1)
    Signature held valid through a reset               Taken after the read passes of the power-up load
    Image window read and a capture of the same entry  The read returns the old or the new value. A capture
                                                       between the reads of IMAGE_LO and IMAGE_HI can give

@@ -96,10 +96,10 @@ cycles and at most 3 pulses per fuse.
                         from a flop, so that it cannot glitch.
    Spacing              Strobe and pulse are never high in one cycle, and at least one
                         cycle with neither lies between any two of them.
-   Reset                Strobe, pulse and program enable are low in every cycle in which
-                        ``rst_ni`` is low or the internal reset is active. They are gated
-                        by ``rst_ni`` itself, so a reset ends a pulse in the cycle in
-                        which ``rst_ni`` falls.
+   Reset                Strobe, pulse and program enable fall when ``rst_ni`` falls and
+                        stay low until the internal reset releases. The macro is not
+                        clocked logic, so they are gated by ``rst_ni`` itself, and a
+                        reset ends a pulse in the cycle in which ``rst_ni`` falls.
    ==================== ==================================================================
 
 A zero in T_READ, T_PULSE or the pulse limit acts as 1. A pulse is never cut
@@ -438,12 +438,14 @@ during the failure handling. Program enable is held as in section 7.1.
 8.2 Reset
 ---------
 
-The internal reset ends every sequence. Strobe, pulse and program enable fall
-in the cycle in which ``rst_ni`` falls. The image, every status bit, the error
-register, the counters and the timing registers return to their reset
-values, and the load starts again when the reset releases. A reset that meets
-a program sequence leaves the fuses as below, and no reset or abort loses the
-sessions before it or the rest of the array.
+Strobe, pulse and program enable fall in the cycle in which ``rst_ni`` falls.
+The sequences run on until the internal reset asserts and ends them (interface
+section 2.1), so a read cut short in those cycles returns undefined data. The
+image, every status bit, the error register, the counters and the timing
+registers return to their reset values, and the load starts again when the
+reset releases. A reset that meets a program sequence leaves the fuses as
+below, and no reset or abort loses the sessions before it or the rest of the
+array.
 
 * Before the marker of the header being programmed (filler or session) is
   complete: the next load ends the data at that header (STRAY_END), and the

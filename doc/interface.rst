@@ -87,12 +87,16 @@ a value whose REPAIR reaches a collar in reset (section 4).
 
 The reset input is taken through two flops, so the internal reset asserts
 at the second rising clock edge after ``rst_ni`` falls and releases at the
-second after it rises. From the cycle in which ``rst_ni`` is low until the
-internal reset releases, ``pready_o``, ``fuse_ready_o``, ``exp_valid_o`` and
-``sig_valid_o`` are low, so no transfer happens on any port. A transfer can
-happen again from the first cycle after the release, and a fuse value held
-valid through the reset is taken then. ``done_o``, ``go_o`` and ``irq_o``
-are low while the internal reset is active.
+second after it rises, and it changes only at clock edges. ``rst_ni`` must
+be low for the minimum pulse of specification section 10.1. While the
+internal reset is active, ``pready_o``, ``fuse_ready_o``, ``exp_valid_o``
+and ``sig_valid_o`` are low and ``fuse_valid_i`` is ignored, so no transfer
+happens on any port. Before it asserts every port works as out of reset,
+and a transfer at one of those edges completes on both sides. After
+power-up the outputs are undefined until the internal reset first asserts.
+A transfer can happen again from the first cycle after the release, and a
+fuse value held valid through the reset is taken then. ``done_o``, ``go_o``
+and ``irq_o`` are low while the internal reset is active.
 
 3 Test bus
 ==========
@@ -282,14 +286,14 @@ edge that happens in cycle t and starts a run sets BUSY, and clears DONE and
 GO, at the edge ending cycle t + 1. For the errors below and for ABORT the
 controller is busy from cycle t + 1 to the run's last cycle, both included,
 and idle otherwise, also while a fuse value is being sent. Address bits 1:0
-are ignored. A transfer still in progress when ``rst_ni`` falls is never
-completed, and a master that is not reset with the controller must start it
-again after the reset. A master that still holds PSEL and PENABLE when the
-internal reset releases is seen as a new transfer whose first access cycle
-is the first cycle after the release, so it gets its wait state and
-completes. Write strobes apply per byte. An access ends with PSLVERR, and
-changes nothing, when it meets one of the cases below, and a read that ends
-with PSLVERR returns zero.
+are ignored. A transfer still in progress when the internal reset asserts
+is never completed, and a master that is not reset with the controller must
+start it again after the reset. A master that still holds PSEL and PENABLE
+when the internal reset releases is seen as a new transfer whose first
+access cycle is the first cycle after the release, so it gets its wait
+state and completes. Write strobes apply per byte. An access ends with
+PSLVERR, and changes nothing, when it meets one of the cases below, and a
+read that ends with PSLVERR returns zero.
 
 * The address is not in the map.
 * A write to a read-only register.
@@ -465,7 +469,9 @@ and 6.1, is listed below.
    Export or signature transfer and ABORT at one edge   The transfer happens, then valid falls (section
                                                         6.2). A memory whose signature is taken keeps its
                                                         result (specification section 10.3)
-   Transfers held across a controller reset             None completes before the internal reset releases
-                                                        (section 2); the collars keep their repair values
+   Transfers at a controller reset                      One at an edge before the internal reset asserts
+                                                        completes on both sides. None completes while it is
+                                                        active (section 2). The collars keep their repair
+                                                        values
    Two failing reads of one address in one element      One record, masks and syndromes ORed
    ==================================================== ======================================================

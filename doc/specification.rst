@@ -602,12 +602,15 @@ register, so the internal reset is asserted at the second rising clock
 edge after the input falls and released at the second rising edge after it
 rises. The clock must run during reset, and a reset pulse must last at
 least 2 cycles. Bus stages synchronize the same reset in the same way, so
-they reset at the same edge as the controller. Every controller flop, the bus selection included, changes at one
-clock edge, so a collar never sees a partly cleared selection or repair
-value. While the reset input is low or the internal reset is active, the
-APB port does not complete a transfer (PREADY low), export and signature
-valid are low and fuse ready is low. The first transfer after the internal
-reset releases is handled normally.
+they reset at the same edge as the controller. Every controller flop, the
+bus selection included, changes at one clock edge, so a collar never sees a
+partly cleared selection or repair value. The handshakes are gated by the
+internal reset, so none changes between clock edges because of the reset
+input. While the internal reset is active, the APB port does not complete a
+transfer (PREADY low), export and signature valid are low and fuse ready is
+low. Until it asserts every port works as out of reset, and a transfer at
+one of those edges completes on both sides. The first transfer after the
+internal reset releases is handled normally.
 
 A controller reset ends the run. Every collar returns to functional mode
 with its repair register kept, and a group in flight on the export stream

@@ -19,11 +19,6 @@ module cm_fuse_regs
     // verilator lint_off SYNCASYNCNET
     // The assertions' disable iff reads the asynchronous reset as a plain signal
     input logic rst_ni,
-    // verilator lint_off SYNCASYNCNET
-    // The reset pin only disables the APB assertions, because a master may
-    // drop a transfer in the cycle in which the pin falls
-    input logic rst_pin_ni,
-    // verilator lint_on SYNCASYNCNET
     // verilator lint_on SYNCASYNCNET
 
     // APB4
@@ -614,21 +609,18 @@ module cm_fuse_regs
   `CM_STATIC_ASSERT(s_margin_lane, RAW_MARGIN == BYTE_W)
 
   // APB master
-  logic apb_live;
-  assign apb_live = rst_ni && rst_pin_ni;
-
-  `CM_ASSERT(a_apb_enable_with_select, penable_i |-> psel_i, clk_i, apb_live)
+  `CM_ASSERT(a_apb_enable_with_select, penable_i |-> psel_i, clk_i, rst_ni)
   `CM_ASSERT(a_apb_setup_first, psel_i && $rose(penable_i) |-> $past(psel_i && !penable_i), clk_i,
-             apb_live)
+             rst_ni)
   `CM_ASSERT(a_apb_setup_hold, psel_i && !penable_i |=> psel_i && penable_i && $stable(paddr_i)
                                && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i),
-             clk_i, apb_live)
+             clk_i, rst_ni)
   `CM_ASSERT_HANDSHAKE(a_apb_access, psel_i && penable_i, pready_o, {paddr_i, pwrite_i, pwdata_i,
-                                                                     pstrb_i}, clk_i, apb_live)
+                                                                     pstrb_i}, clk_i, rst_ni)
 
   // Wait states: one for a register, one to six for the image port
-  `CM_ASSERT(a_pready_register, access && !image_port |=> pready_o, clk_i, apb_live)
-  `CM_ASSERT(a_pready_access, pready_o |-> psel_i && penable_i && $past(access), clk_i, apb_live)
+  `CM_ASSERT(a_pready_register, access && !image_port |=> pready_o, clk_i, rst_ni)
+  `CM_ASSERT(a_pready_access, pready_o |-> psel_i && penable_i && $past(access), clk_i, rst_ni)
   `CM_ASSERT(a_pslverr_ready, pslverr_o |-> pready_o, clk_i, rst_ni)
   `CM_ASSERT(a_image_wait_bound, img_req_o && !$past(img_req_o) |-> ##[0:5] img_done_i, clk_i,
              rst_ni)

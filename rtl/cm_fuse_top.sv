@@ -18,11 +18,9 @@ module cm_fuse_top
     localparam int unsigned    BIT_AW            = unsigned'($clog2(ARRAY_BITS))
 ) (
     input logic clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The pin clears the output gate at once and is data to the reset
+    // The pin gates the macro outputs at once and is data to the reset
     // synchronizer, whose flops have no reset of their own
     input logic rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input logic test_en_i,
 
     // APB4 register port
@@ -76,7 +74,6 @@ module cm_fuse_top
   // Nets
   // ===========================================================================
   logic                               rst_n;
-  logic                               out_en;
   logic                               dist_req;
   logic                               supply_ok;
 
@@ -200,29 +197,18 @@ module cm_fuse_top
       .q_o   (supply_ok)
   );
 
-  // Handshakes, status and the macro outputs fall with the reset input
-  // itself and rise with the internal reset's release, also after a reset
-  // pulse too short for the internal reset to have asserted yet. The units
-  // see the same gated valid and ready, so no side counts a transfer alone.
-  logic out_gate;
-
-  cm_sync u_out_gate (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (1'b1),
-      .q_o   (out_gate)
-  );
-
-  assign out_en      = rst_ni && out_gate && rst_n;
-
-  assign pready_o    = regs_pready && out_en;
-  assign irq_o       = regs_irq && out_en;
-  assign sig_valid   = sig_valid_i && out_en;
-  assign sig_ready_o = sig_ready && out_en;
-  assign rep_valid_o = rep_valid && out_en;
-  assign rep_ready   = rep_ready_i && out_en;
-  assign load_done_o = status.load_done && out_en;
-  assign load_ok_o   = status.load_ok && out_en;
+  // Handshakes and status are gated by the internal reset, which changes only
+  // at a clock edge, so a neighbour never sees one fall between edges. The
+  // units see the same gated valid and ready, so no side counts a transfer
+  // alone.
+  assign pready_o    = regs_pready && rst_n;
+  assign irq_o       = regs_irq && rst_n;
+  assign sig_valid   = sig_valid_i && rst_n;
+  assign sig_ready_o = sig_ready && rst_n;
+  assign rep_valid_o = rep_valid && rst_n;
+  assign rep_ready   = rep_ready_i && rst_n;
+  assign load_done_o = status.load_done && rst_n;
+  assign load_ok_o   = status.load_ok && rst_n;
 
   // ===========================================================================
   // Register port
@@ -237,7 +223,6 @@ module cm_fuse_top
   ) u_regs (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .rst_pin_ni  (rst_ni),
       .psel_i      (psel_i),
       .penable_i   (penable_i),
       .pwrite_i    (pwrite_i),
@@ -470,7 +455,7 @@ module cm_fuse_top
   ) u_mac (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
-      .rst_pin_ni   (out_en),
+      .rst_pin_ni   (rst_ni),
       .timing_i     (timing),
       .supply_ok_i  (supply_ok),
       .req_valid_i  (mac_req_valid),
@@ -498,20 +483,20 @@ module cm_fuse_top
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  // The reset gate is checked in reset as well, so this one is never disabled
+  // The reset gates are checked in reset as well, so these are never disabled
 `ifndef SYNTHESIS
-  logic outputs_active;
+  logic ports_active;
+  logic macro_active;
 
-  assign outputs_active = pready_o || sig_ready_o || rep_valid_o || load_done_o || load_ok_o
-                       || irq_o || fuse_read_o || fuse_pulse_o || fuse_pgm_en_o;
+  assign ports_active = pready_o || sig_ready_o || rep_valid_o || load_done_o || load_ok_o || irq_o;
+  assign macro_active = fuse_read_o || fuse_pulse_o || fuse_pgm_en_o;
 `endif
 
-  `CM_ASSERT(a_quiet_in_reset, !out_en |-> !outputs_active, clk_i, 1'b1)
+  `CM_ASSERT(a_quiet_in_reset, !rst_n |-> !ports_active, clk_i, 1'b1)
+  `CM_ASSERT(a_macro_quiet_in_reset, !(rst_ni && rst_n) |-> !macro_active, clk_i, 1'b1)
   `CM_ASSERT_HANDSHAKE(a_rep_output, rep_valid_o, rep_ready_i, {rep_mem_o, rep_repair_o}, clk_i,
-                       out_en)
-  // The master sees PREADY after the reset gate, so a transfer that a reset
-  // cuts is judged here rather than in the register port
-  `CM_ASSERT(a_apb_ready_in_access, pready_o |-> psel_i && penable_i, clk_i, out_en)
+                       rst_n)
+  `CM_ASSERT(a_apb_ready_in_access, pready_o |-> psel_i && penable_i, clk_i, rst_n)
   `CM_ASSERT(a_sig_refused, status.seq inside {SEQ_LOAD, SEQ_PROGRAM} |-> !sig_ready_o, clk_i,
              rst_n)
   `CM_ASSERT(a_load_outputs, load_done_o || load_ok_o |-> status.seq != SEQ_LOAD, clk_i, rst_n)

@@ -41,9 +41,9 @@ set_load 0.01 [all_outputs]
 # Exceptions
 # =============================================================================
 # rst_ni is asynchronous. It reaches the flops only through two-flop reset
-# synchronizers, and the handshake and macro outputs that a controller gates
-# with it directly are still held low by the internal reset when it rises,
-# so no path from the pin is timed.
+# synchronizers, and the handshakes are gated by the internal reset. Only the
+# fuse macro's strobe, pulse and enable take the pin directly, and the macro
+# is not clocked logic, so no path from the pin is timed.
 set_false_path -from [get_ports rst_ni]
 
 # start_i is a tester pin with no clock relation, and it feeds only a
