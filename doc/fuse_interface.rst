@@ -95,15 +95,16 @@ The repair value ``cm_repair_t`` (48 bits) is listed below.
 ----------------
 
 The reset input is taken through two flops, so the internal reset asserts at
-the second rising clock edge after ``rst_ni`` falls and releases at the second
-after it rises, and it changes only at clock edges. ``rst_ni`` must be low for
+the second rising clock edge that samples ``rst_ni`` low and releases at the
+second that samples it high, and it changes only at clock edges. ``rst_ni`` must be low for
 at least 2 cycles. While the internal reset is active, ``pready_o``,
 ``sig_ready_o``, ``rep_valid_o``, ``load_done_o``, ``load_ok_o`` and ``irq_o``
 are low and ``sig_valid_i`` and ``rep_ready_i`` are ignored, so no transfer
 happens on any port. Before it asserts every port works as out of reset, and a
 transfer at one of those edges completes on both sides. After power-up the
 handshake and status outputs are undefined until the internal reset first
-asserts. ``fuse_read_o``, ``fuse_pulse_o`` and ``fuse_pgm_en_o`` are low from
+asserts, so the blocks around the fuse controller must be held in reset over
+those cycles as well. ``fuse_read_o``, ``fuse_pulse_o`` and ``fuse_pgm_en_o`` are low from
 the moment ``rst_ni`` falls until the internal reset releases. The power-up
 load starts in the first cycle after the release, so signature ready stays low
 until its read passes end. A signature held valid through the reset is taken

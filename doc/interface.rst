@@ -87,14 +87,16 @@ stage sees its REPAIR one cycle later) and must be sent again, and so must
 a value whose REPAIR reaches a collar in reset (section 4).
 
 The reset input is taken through two flops, so the internal reset asserts
-at the second rising clock edge after ``rst_ni`` falls and releases at the
-second after it rises, and it changes only at clock edges. ``rst_ni`` must
+at the second rising clock edge that samples ``rst_ni`` low and releases at
+the second that samples it high, and it changes only at clock edges. ``rst_ni`` must
 be low for the minimum pulse of specification section 10.1. While the
 internal reset is active, ``pready_o``, ``fuse_ready_o``, ``exp_valid_o``
 and ``sig_valid_o`` are low and ``fuse_valid_i`` is ignored, so no transfer
 happens on any port. Before it asserts every port works as out of reset,
 and a transfer at one of those edges completes on both sides. After
-power-up the outputs are undefined until the internal reset first asserts.
+power-up the outputs are undefined until the internal reset first asserts,
+so the blocks around the controller must be held in reset over those cycles
+as well.
 A transfer can happen again from the first cycle after the release, and a
 fuse value held valid through the reset is taken then. ``done_o``, ``go_o``
 and ``irq_o`` are low while the internal reset is active.

@@ -602,8 +602,8 @@ pause; up(r0,w1); pause; up(r1)}.
 
 The controller reset input is asynchronous. It is taken through a clocked
 register, so the internal reset is asserted at the second rising clock
-edge after the input falls and released at the second rising edge after it
-rises. The clock must run during reset, and a reset pulse must last at
+edge that samples the input low and released at the second that samples it
+high. The clock must run during reset, and a reset pulse must last at
 least 2 cycles. Bus stages synchronize the same reset in the same way, so
 they reset at the same edge as the controller. Every controller flop, the
 bus selection included, changes at one clock edge, so a collar never sees a

@@ -18,9 +18,11 @@ module cm_fuse_top
     localparam int unsigned    BIT_AW            = unsigned'($clog2(ARRAY_BITS))
 ) (
     input logic clk_i,
-    // The pin gates the macro outputs at once and is data to the reset
+    // verilator lint_off SYNCASYNCNET
+    // The pin clears the macro gate at once and is data to the reset
     // synchronizer, whose flops have no reset of their own
     input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
     input logic test_en_i,
 
     // APB4 register port
@@ -74,6 +76,7 @@ module cm_fuse_top
   // Nets
   // ===========================================================================
   logic                               rst_n;
+  logic                               macro_en;
   logic                               dist_req;
   logic                               supply_ok;
 
@@ -209,6 +212,21 @@ module cm_fuse_top
   assign rep_ready   = rep_ready_i && rst_n;
   assign load_done_o = status.load_done && rst_n;
   assign load_ok_o   = status.load_ok && rst_n;
+
+  // The macro is not clocked logic, so its strobe, pulse and program enable
+  // fall with the pin itself. A flop that the pin clears keeps them low until
+  // the internal reset releases, because at the end of a minimum pulse the
+  // pin can rise before the internal reset has cleared the sequencer.
+  logic macro_gate;
+
+  cm_sync u_macro_gate (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (1'b1),
+      .q_o   (macro_gate)
+  );
+
+  assign macro_en = rst_ni && macro_gate && rst_n;
 
   // ===========================================================================
   // Register port
@@ -455,7 +473,7 @@ module cm_fuse_top
   ) u_mac (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
-      .rst_pin_ni   (rst_ni),
+      .rst_pin_ni   (macro_en),
       .timing_i     (timing),
       .supply_ok_i  (supply_ok),
       .req_valid_i  (mac_req_valid),
@@ -493,7 +511,7 @@ module cm_fuse_top
 `endif
 
   `CM_ASSERT(a_quiet_in_reset, !rst_n |-> !ports_active, clk_i, 1'b1)
-  `CM_ASSERT(a_macro_quiet_in_reset, !(rst_ni && rst_n) |-> !macro_active, clk_i, 1'b1)
+  `CM_ASSERT(a_macro_quiet_in_reset, !macro_en |-> !macro_active, clk_i, 1'b1)
   `CM_ASSERT_HANDSHAKE(a_rep_output, rep_valid_o, rep_ready_i, {rep_mem_o, rep_repair_o}, clk_i,
                        rst_n)
   `CM_ASSERT(a_apb_ready_in_access, pready_o |-> psel_i && penable_i, clk_i, rst_n)

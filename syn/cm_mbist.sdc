@@ -118,10 +118,11 @@ if {[llength [get_ports -quiet tbus_sel_i]] > 0} {
 # =============================================================================
 # Exceptions
 # =============================================================================
-# rst_ni is asynchronous. It reaches the flops only through two-flop reset
-# synchronizers, and the handshakes are gated by the internal reset. Only the
-# fuse macro's strobe, pulse and enable take the pin directly, and the macro
-# is not clocked logic, so no path from the pin is timed.
+# rst_ni is asynchronous. It reaches flops only as the data of two-flop reset
+# synchronizers and as the reset of the fuse controller's macro gate, and the
+# handshakes are gated by the internal reset. Only the fuse macro's strobe,
+# pulse and enable take the pin directly, and the macro is not clocked logic,
+# so no path from the pin is timed.
 set_false_path -from [get_ports rst_ni]
 
 # start_i is a tester pin with no clock relation, and it feeds only a
