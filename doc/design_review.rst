@@ -542,3 +542,86 @@ RTL, and the specification did not change.
      - Blows a fuse where it must not (small arrays only)
      - The filler's end is checked against the array before it is kept, and a filler that does not fit refuses the PROGRAM with NO_FIT.
      - Formal proof ``cm_fuse_top:range`` (unbounded)
+
+12 Findings after release 1.1
+=============================
+
+A read of release 1.1 against the specifications and the chip's memory
+table found the faults below. The first two were fixed in the RTL, the
+others in the constraints and the layout configuration.
+
+.. list-table:: Findings after release 1.1
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J1
+     - ABORT at the first header of a PROGRAM, or supply-good falling in the cycle program enable rises. No pulse is given, and program enable falls a few cycles after its setup whatever T_HOLD is, where the fuse specification holds it for T_HOLD after the last setup cycle.
+     - Medium
+     - The macro sequencer loads its shared count with T_HOLD in the last setup cycle as well as at the end of a pulse.
+     - ``program_enable_hold_abort``, ``program_enable_hold_no_supply``, assertions ``a_enable_setup_hold`` and ``a_setup_hold_count`` in ``cm_fuse_mac:safety``
+   * - J2
+     - The MBIST's reset pin falls just before the edge at which a signature transfers to a ready fuse controller. Signature valid, gated by the pin, falls inside that edge's setup window, where the image's capture clock gate and compare flag can resolve apart and write a partly updated value that the next PROGRAM blows. The same holds for a repair value into the MBIST's fuse port and for PREADY to a master that is not reset with a block.
+     - High
+     - Every handshake that crosses to clocked logic outside a block is gated by the internal reset, which changes only at clock edges. The fuse macro's strobe, pulse and enable stay gated by the pin. Both blocks need a reset pulse of 2 cycles.
+     - ``sys_mbist_reset_meets_signature``, ``sys_fuse_reset_meets_distribution``, ``apb_reset_between_edges``, ``reset_apb_between_edges``
+   * - J3
+     - The return channel of a group passes eight collars in one cycle, but every port had 30% of the period as input and output delay, so each collar could spend 6.24 ns on its feed-through and the block sign-offs did not add up to the chip.
+     - Sign-off does not add up
+     - One budget per chain, shared out to the controller, collar and bus stage as port delays, with the terms given to the integrator in interface sections 3.3 and 3.4.
+     - ``make pnr-controller``, ``make pnr-collar``, ``make pnr-tbus_stage``
+   * - J4
+     - The minimum input delay of 1.5 ns came from the slow corner's clock insertion delay and credited every input-to-flop hold path at the fast corner.
+     - Sign-off does not add up
+     - A minimum input delay of 0, and the worst fast-corner hold path of each kind in the layout check.
+     - ``make pnr-controller``, ``make pnr-collar``, ``make pnr-tbus_stage``, ``make pnr-fuse``
+   * - J5
+     - The bus stage was laid out only with its request registers, which the chip does not use, so the return-only stage and its 280 feed-throughs had no timing run.
+     - Sign-off does not add up
+     - The return-only stage is laid out as ``tbus_stage`` and the stage with request registers as ``tbus_stage_req``.
+     - ``make pnr-tbus_stage``, ``make pnr-tbus_stage_req``
+
+13 Findings on the reset and budget change
+==========================================
+
+The plan for findings J1 to J5 was reviewed before it was built. The
+findings are listed below.
+
+.. list-table:: Findings on the reset and budget change
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - A fuse reset pulse of exactly 2 cycles during a pulse. The internal reset asserts at the second edge and the pin rises just after it, before the reset net has cleared the sequencer's pulse and enable flops, so a gate of the pin alone gives the macro a short pulse with enable.
+     - High
+     - The macro outputs keep a gate that the pin clears at once and that rises only at the internal reset's release.
+     - Assertion ``a_macro_quiet_in_reset``. The glitch itself needs delays that no simulation here annotates (known issues)
+   * - K2
+     - Power-up with the reset synchronizers' flops at 1. For the first two edges the handshake outputs follow flops that have not been reset.
+     - Medium
+     - The interfaces state that the outputs are undefined until the internal reset first asserts, and that the blocks around must be in reset over those cycles. The harnesses count nothing before the power-on reset has asserted.
+     - Every test starts from a random initial state
+   * - K3
+     - The return channel's wire was budgeted at 9 x 0.4 ns per group and the request's at 1.5 ns for the same route past the same eight collars, so one of the two sums was wrong.
+     - Sign-off does not add up
+     - One wire term of 1.5 ns per group for both chains.
+     - Interface sections 3.3 and 3.4, ``syn/cm_mbist.sdc``
+   * - K4
+     - The internal reset asserts at the second edge that samples the pin low, which is the third edge after its fall when the fall misses the first edge's setup window.
+     - Low
+     - The interfaces count the edges that sample the pin.
+     - Interface section 2, fuse interface section 2.1
+   * - K5
+     - With minimum input and output delays of 0, the collar's paths into the macro always pass hold, and the macro's own hold time is checked nowhere.
+     - Low
+     - The macro's hold time is left to the chip's timing, as stated in interface section 3.3.
+     - Not covered by a block run (known issues)

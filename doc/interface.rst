@@ -195,7 +195,8 @@ macro data does.
 Hold is checked at the fast corner with inputs that may change from the
 clock edge at the block's clock pin on, and with outputs that need no time
 after it. This holds when the chip's clock tree reaches the flops of all
-blocks with the same insertion delay.
+blocks with the same insertion delay. The hold time of a macro's inputs
+after the collar's ``mem_*`` outputs is left to the chip's timing.
 
 3.4 Bus stage
 -------------
