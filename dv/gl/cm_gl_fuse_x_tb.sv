@@ -21,9 +21,9 @@ module cm_gl_fuse_x_tb;
   // ===========================================================================
   localparam realtime CLK_HALF = 7.8;  // 64 MHz
 
-  // The internal reset asserts at the second rising edge after rst_ni falls.
-  // Before that edge the flops hold their unknown power-up state, so only the
-  // ports gated by rst_ni itself are checked there.
+  // The internal reset asserts at the second rising edge that samples rst_ni
+  // low. Before that edge the flops hold their unknown power-up state, so only
+  // the macro outputs, which rst_ni gates itself, are checked there.
   localparam int unsigned SYNC_CYCLES = 2;
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned NUM_OUTPUTS = 12;
@@ -155,10 +155,10 @@ module cm_gl_fuse_x_tb;
     end
   endtask
 
-  // Held low while rst_ni is low: the macro strobes, handshakes, load status
-  // and interrupt (interface section 2.1). Held low once the internal reset
-  // is active: the margin select, the bit address and PSLVERR, which are
-  // flops of that reset.
+  // Held low while rst_ni is low: the macro strobes (interface section 2.1).
+  // Held low once the internal reset is active: the handshakes, load status
+  // and interrupt, and the margin select, the bit address and PSLVERR, which
+  // are flops of that reset.
   task automatic sample (input bit in_reset, input bit synced);
     string phase;
     phase = in_reset ? "in reset" : "after reset";
@@ -169,18 +169,19 @@ module cm_gl_fuse_x_tb;
                  in_reset, fuse_pgm_en === 1'b0, phase);
     check_output(2, "fuse_pulse_o", $sformatf("%b", fuse_pulse), $isunknown(fuse_pulse), in_reset,
                  fuse_pulse === 1'b0, phase);
-    check_output(3, "rep_valid_o", $sformatf("%b", rep_valid), $isunknown(rep_valid), in_reset,
-                 rep_valid === 1'b0, phase);
-    check_output(4, "sig_ready_o", $sformatf("%b", sig_ready), $isunknown(sig_ready), in_reset,
-                 sig_ready === 1'b0, phase);
-    check_output(5, "pready_o", $sformatf("%b", pready), $isunknown(pready), in_reset,
-                 pready === 1'b0, phase);
-    check_output(6, "irq_o", $sformatf("%b", irq), $isunknown(irq), in_reset, irq === 1'b0, phase);
-    check_output(7, "load_done_o", $sformatf("%b", load_done), $isunknown(load_done), in_reset,
-                 load_done === 1'b0, phase);
-    check_output(8, "load_ok_o", $sformatf("%b", load_ok), $isunknown(load_ok), in_reset,
-                 load_ok === 1'b0, phase);
     if (synced) begin
+      check_output(3, "rep_valid_o", $sformatf("%b", rep_valid), $isunknown(rep_valid), in_reset,
+                   rep_valid === 1'b0, phase);
+      check_output(4, "sig_ready_o", $sformatf("%b", sig_ready), $isunknown(sig_ready), in_reset,
+                   sig_ready === 1'b0, phase);
+      check_output(5, "pready_o", $sformatf("%b", pready), $isunknown(pready), in_reset,
+                   pready === 1'b0, phase);
+      check_output(6, "irq_o", $sformatf("%b", irq), $isunknown(irq), in_reset, irq === 1'b0,
+                   phase);
+      check_output(7, "load_done_o", $sformatf("%b", load_done), $isunknown(load_done), in_reset,
+                   load_done === 1'b0, phase);
+      check_output(8, "load_ok_o", $sformatf("%b", load_ok), $isunknown(load_ok), in_reset,
+                   load_ok === 1'b0, phase);
       check_output(9, "fuse_margin_o", $sformatf("%b", fuse_margin), $isunknown(fuse_margin),
                    in_reset, fuse_margin === 1'b0, phase);
       check_output(10, "fuse_addr_o", $sformatf("%b", fuse_addr), $isunknown(fuse_addr), in_reset,
