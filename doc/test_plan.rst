@@ -13,10 +13,12 @@ The top-level testbench places the controller, its bus stages, and a collar
 and behavioural macro per memory under a C++ harness built with Verilator.
 The harness drives the clock, both resets in either clock phase, an APB
 master with random gaps and PPROT, the start pin, the fuse port, functional
-traffic, and export and signature receivers at set ready rates. In each
-cycle it checks the APB wait state, the outputs in reset, the selection, the
-collar macro ports and the return channel against its models, and any
-assertion fails the test. The macro model injects stuck-at, transition,
+traffic, and export and signature receivers at set ready rates. It can also
+drop the reset input between edges in the cycle in which a given condition
+holds, and keep the outputs just before and just after the fall. In each
+cycle it checks the APB wait state, the handshake outputs while the internal
+reset is active, the selection, the collar macro ports and the return
+channel against its models, and any assertion fails the test. The macro model injects stuck-at, transition,
 stuck-open, address-decoder, inversion, idempotent and state coupling, and
 retention faults (decay after 64 idle cycles) on normal and spare cells.
 Any of these faults can be latent, in which case it stays inactive until the
@@ -242,6 +244,9 @@ S10.1 Reset timing, APB access right after     reset_ctrl_mid_run_first_apb
 S10.1 Fuse and functional access right after   reset_ctrl_mid_run_first_fuse, reset_ctrl_mid_run_first_func
 S10.1 Reset in either phase, stages in step    reset_between_edges
 S10.1 Ports quiet in reset                     harness check in each test, reset_held_apb_access, gl:cm_gl_x_tb
+S10.1 Handshakes unchanged until the next edge reset_apb_between_edges (input falling between edges in the setup, first and
+                                               second access cycle of a read, idle and in a run),
+                                               sys_mbist_reset_meets_signature
 S10.1 Reset during export cuts the group       diag_reset_during_export, reset_held_export_nibble
 S10.1 Analyzer reset in mid-traffic            bira:reset_mid_traffic, bira:reset_with_signature_pending
 I2    Start pin held high through reset        reset_start_pin_held
@@ -437,8 +442,11 @@ The fuse testbench places ``cm_fuse_top`` under a C++ harness built with
 Verilator. The harness drives the reset pin, an APB master with random gaps
 and PPROT, a signature source that can hold, delay or withdraw its offer, a
 repair receiver at set ready rates and stalls, the distribute request and
-the supply-good input. In each cycle it checks the outputs in reset, the APB
-wait states and refusals, the hold rule and canonical form of the repair
+the supply-good input, and it can drop the reset pin between edges in the
+cycle in which a given condition holds. In each cycle it checks the
+handshake outputs while the internal reset is active and the macro's strobe,
+pulse and enable from the cycle in which ``rst_ni`` falls, the APB wait
+states and refusals, the hold rule and canonical form of the repair
 output, and that nothing is captured while capture is refused, and any
 assertion fails the test. The behavioural macro model checks the macro rules
 in every cycle (the macro check). Its fuses can be weak (they read 1 after
@@ -619,7 +627,9 @@ FS7.1 Header length first, marker last         every PROGRAM, program_fail_heade
 FS7.1 Body word by word in ascending order     every PROGRAM
 FS7.1 OK clears dirty, sets APPEND, LAST_LEN   program_reload, capture_refused_program, gl_program_reload
 FS7.1 Program enable setup and hold            macro check in every PROGRAM, regs_timing (setup and hold from 0 to 30)
-FS7.1 Enable after a setup with no pulse       fmodel:macro, program_filler_no_pulse (macro check)
+FS7.1 Enable after a setup with no pulse       fmodel:macro, program_filler_no_pulse (macro check),
+                                               program_enable_hold_no_supply (supply lost in the cycle enable rises,
+                                               T_SETUP 2 to 7, T_HOLD 32 to 63, the fall held to the cycle)
 FS7.1 Enable low without a header              program_nothing, program_refused, harness check of each PROGRAM
 FS7.1 PROGRAM_END whatever the outcome         program_nothing, program_refused, regs_irq, quiet-point check
 FS7.1 SEQ reads 2 while the sequence runs      capture_withdrawn, PROGRAM of sys_insertion_restore and sys_second_insertion
@@ -683,7 +693,8 @@ FS8.1 NOTHING or REFUSED before it stands      program_abort_meets, program_abor
 FS8.1 No further pulse needed ends OK          program_abort (last pulse, after the last word is verified)
 FS8.1 Fuse failing before the safe point       program_abort (marker fuse and body fuse that then fail)
 FS8.1 PROGRAM and ABORT in one write           program_abort_meets
-FS8.1 Program enable held as in section 7.1    macro check in program_abort
+FS8.1 Program enable held as in section 7.1    macro check in program_abort, program_enable_hold_abort (ABORT 0 to 2 cycles
+                                               before enable rises for the session header, the fall held to the cycle)
 FS8.1 ABORT in random pulses                   random_traffic
 FS8.1 ABORT in every cycle of a PROGRAM        program_abort_sweep
 FS8.1 Safe points of every action              fmodel:abort_rules
@@ -697,16 +708,20 @@ Resets of the controller are checked by the tests below.
 ===== ======================================== ==============================================================================
 Spec. Rule or feature                          Tests
 ===== ======================================== ==============================================================================
-FI2.1 Outputs low from rst_ni low to release   harness check in each test, program_reset
-FS2   Strobe, pulse, enable fall with rst_ni   program_reset (the cycle in which rst_ni falls), macro check
+FI2.1 Outputs low in the internal reset        harness check in each test, program_reset
+FI2.1 Handshakes unchanged until the next edge apb_reset_between_edges (rst_ni falling between edges in the setup, first and
+                                               second access cycle of a read, idle and during a pulse),
+                                               sys_fuse_reset_meets_distribution, sys_mbist_reset_meets_signature
+FS2   Strobe, pulse, enable fall with rst_ni   program_reset (the cycle in which rst_ni falls), apb_reset_between_edges,
+                                               macro check
 FS8.2 Reset before the marker, STRAY_END       program_reset (header pulse, header margin read, header pulse that programs)
 FS8.2 Reset after the header, session skipped  program_reset (body pulse, body pulse that programs)
 FS8.2 Reset in a blank check or the hold       program_reset
 FS8.2 State back to reset values, load again   program_reset, load_reset_during, apb_through_reset, random_traffic,
                                                regs_timing_reset (timing registers after a reset that met a write)
 FS8.2 Fuse reset alone sends the fused value   sys_fuse_reset_rerun
-FI2.1 Reset of a single cycle                  load_reset_during
-FI2.1 APB transfer cut or held through reset   apb_through_reset
+FI2.1 Reset of the shortest pulse, 2 cycles    load_reset_during
+FI2.1 APB transfer cut or held through reset   apb_through_reset, apb_reset_between_edges
 FI2.1 Signature held through the reset         capture_through_reset, capture_refused_load
 FI2.1 Request held through reset seen once     distribute
 FI2.1 Outputs known from any initial state     outputs_known
@@ -776,8 +791,8 @@ DISTRIBUTE or dist_req_i during a distribution       distribute
 PROGRAM and ABORT in one CMD write                   program_abort_meets
 ABORT while no program sequence runs                 program_abort_meets, regs_access
 LOAD, PROGRAM or RAW_READ while a sequence runs      regs_access (during a load)
-Reset during a pulse                                 program_reset
-Reset during a load or a distribution                load_reset_during
+Reset during a pulse                                 program_reset, apb_reset_between_edges
+Reset during a load or a distribution                load_reset_during, sys_fuse_reset_meets_distribution
 Signature held valid through a reset                 capture_through_reset, capture_refused_load
 Image window read and a capture of the same entry    image_read_meets_capture
 ABORT after the last word is verified                program_abort
@@ -821,6 +836,14 @@ sys_collar_reset_distribute        A collar reset clears its repair, nothing is 
                                    request sends every valid entry and repairs the row again (FS6)
 sys_fuse_reset_rerun               A reset of the fuse controller alone after an unprogrammed capture sends the older fused
                                    value, and the next MBIST run brings the newer one back (FS8.2)
+sys_mbist_reset_meets_signature    The MBIST's rst_ni falls between edges in the cycle in which it offers a signature to a
+                                   ready fuse controller. No handshake output changes before the edge, the signature is
+                                   taken at that edge and not offered again, and the image and then the collar hold it
+                                   (FI2.1, S10.1)
+sys_fuse_reset_meets_distribution  The fuse controller's rst_ni falls between edges in the cycle in which it offers a repair
+                                   value to the MBIST's ready fuse port, after collar resets cleared every repair. No
+                                   handshake output changes before the edge, and the value taken at that edge is loaded
+                                   whole into its collar (FI2.1, FS6)
 ================================== ========================================================================================
 
 6.15 Corner cases

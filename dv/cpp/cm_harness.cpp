@@ -229,14 +229,60 @@ void Harness::low_phase() {
   top_->exp_ready_i = rng_.below(100) < exp_ready_pct_;
 
   eval();
+  if (fall_cond_ && rst_in_ && pending_rst_ < 0 && fall_cond_(*this)) fall_between_edges();
   check_sel_stable("between edges, clock low");
   check_sim_errors();
 }
 
-void Harness::sample_phase() {
-  const bool in_reset = !rst_in_ || !rst_s2_;
+void Harness::rst_low_when(std::function<bool(Harness&)> cond) {
+  fall_cond_ = std::move(cond);
+  pin_fall_  = PinFall();
+}
 
-  // Ports closed during the controller reset
+// The inputs of the cycle are evaluated with the input high, then it falls
+// and the controller is evaluated again before the edge
+void Harness::fall_between_edges() {
+  pin_fall_.fired  = true;
+  pin_fall_.cycle  = cycle_;
+  pin_fall_.before = snapshot();
+  fall_cond_       = nullptr;
+  rst_in_          = false;
+  top_->rst_ni     = 0;
+  ret_dontcare_until_ = cycle_ + kReturnSettle;
+  eval();
+  pin_fall_.after = snapshot();
+}
+
+PortSnapshot Harness::snapshot() const {
+  PortSnapshot p;
+  p.pready     = top_->pready_o;
+  p.fuse_ready = top_->fuse_ready_o;
+  p.sig_valid  = top_->sig_valid_o;
+  p.exp_valid  = top_->exp_valid_o;
+  p.done       = top_->done_o;
+  p.go         = top_->go_o;
+  p.irq        = top_->irq_o;
+  return p;
+}
+
+std::string PortSnapshot::handshake_changes(const PortSnapshot& o) const {
+  std::string s;
+  auto one = [&s](bool a, bool b, const char* name) {
+    if (a == b) return;
+    s += std::string(s.empty() ? "" : ", ") + name + " " + std::to_string(int(a)) + " -> " +
+         std::to_string(int(b));
+  };
+  one(pready, o.pready, "pready_o");
+  one(fuse_ready, o.fuse_ready, "fuse_ready_o");
+  one(sig_valid, o.sig_valid, "sig_valid_o");
+  one(exp_valid, o.exp_valid, "exp_valid_o");
+  return s;
+}
+
+void Harness::sample_phase() {
+  const bool in_reset = !rst_s2_;
+
+  // Ports closed while the controller's internal reset is active
   if (checks_on_ && in_reset) {
     if (top_->pready_o) check(false, "PREADY high during the controller reset");
     if (top_->fuse_ready_o) check(false, "fuse ready high during the controller reset");
@@ -270,14 +316,15 @@ void Harness::sample_phase() {
   exp_waiting_ = top_->exp_valid_o && !top_->exp_ready_i && !in_reset;
   sig_waiting_value_ = sig_value;
   exp_waiting_value_ = exp_value;
-  if (top_->sig_valid_o) {
+  // The outputs are known only once the power-on reset has asserted
+  if (checks_on_ && top_->sig_valid_o) {
     ++sig_valid_cycles_;
     if (top_->sig_ready_i) {
       ++sig_transfers_;
       sig_log_.push_back(SigTransfer{cycle_, sig_value});
     }
   }
-  if (top_->exp_valid_o) {
+  if (checks_on_ && top_->exp_valid_o) {
     ++exp_valid_cycles_;
     if (top_->exp_ready_i) {
       ++exp_transfers_;
@@ -528,7 +575,7 @@ void Harness::apb_drive() {
         apb_queue_.pop_front();
         apb_state_ = ApbState::SETUP;
         apb_txn_[size_t(apb_cur_)].setup_cycle = cycle_;
-        apb_reset_seen_ = !rst_in_ || !rst_s2_;
+        apb_reset_seen_ = !rst_s2_;
         apb_prot_  = rng_.below(8);
         apb_noise_ = uint32_t(rng_.next());
       }
@@ -565,7 +612,7 @@ void Harness::apb_drive() {
 void Harness::apb_sample() {
   if (apb_state_ != ApbState::ACCESS) return;
   ApbResult& t = apb_txn_[size_t(apb_cur_)];
-  if (!rst_in_ || !rst_s2_) apb_reset_seen_ = true;
+  if (!rst_s2_) apb_reset_seen_ = true;
   if (top_->pready_o) {
     if (!apb_reset_seen_ && t.access_cycles != 2) {
       ++apb_bad_waits_;

@@ -152,6 +152,29 @@ struct SigTransfer {
   uint64_t value = 0;   // cm_signature_t, 55 bits
 };
 
+// Handshake outputs in one evaluation, with done, go and irq
+struct PortSnapshot {
+  bool pready     = false;
+  bool fuse_ready = false;
+  bool sig_valid  = false;
+  bool exp_valid  = false;
+  bool done       = false;
+  bool go         = false;
+  bool irq        = false;
+
+  // Names of the handshake outputs that differ from another snapshot
+  std::string handshake_changes(const PortSnapshot& other) const;
+};
+
+// A fall of rst_ni between two edges, with the outputs just before and just
+// after it in the same cycle
+struct PinFall {
+  bool         fired = false;
+  uint64_t     cycle = 0;
+  PortSnapshot before;
+  PortSnapshot after;
+};
+
 struct FuseTxn {
   unsigned mem = 0;
   Repair   repair;
@@ -194,12 +217,23 @@ class Harness : public HarnessBase {
   void set_collar_rst(unsigned id, bool rst_n, bool high_phase = false);
   void reset(unsigned low_cycles = 4);              // controller and every collar
   bool rst_in() const { return rst_in_; }
-  bool internal_reset() const { return !rst_s2_; }  // controller, by the synchronizer model
+  // Controller, by the synchronizer model: from the 2nd rising edge after the
+  // input falls to the 2nd after it rises; the handshake outputs are low only here
+  bool internal_reset() const { return !rst_s2_; }
+  // Drops the reset input in the low phase of the first cycle in which cond
+  // holds, after the other inputs of that cycle are applied; it stays low
+  // until set high again. pin_fall() keeps the outputs around the fall.
+  void rst_low_when(std::function<bool(Harness&)> cond);
+  const PinFall& pin_fall() const { return pin_fall_; }
+  PortSnapshot snapshot() const;
 
   // APB
   unsigned apb_post(bool write, uint32_t addr, uint32_t data = 0, unsigned strb = 0xf);
   const ApbResult& apb_result(unsigned id) const { return apb_txn_.at(id); }
   bool apb_idle() const;
+  bool apb_in_setup() const { return apb_state_ == ApbState::SETUP; }
+  bool apb_in_access() const { return apb_state_ == ApbState::ACCESS; }
+  int apb_current() const { return apb_cur_; }
   void apb_cancel();                                // drop the transfer in progress
   ApbResult apb_read(uint32_t addr);
   ApbResult apb_write(uint32_t addr, uint32_t data, unsigned strb = 0xf);
@@ -325,6 +359,7 @@ class Harness : public HarnessBase {
   void apb_sample();
   void check_sim_errors();
   void drop_pending_returns();
+  void fall_between_edges();
 
   unsigned table_sel_;
   std::string test_;
@@ -347,6 +382,8 @@ class Harness : public HarnessBase {
   uint32_t collar_rst_ = 0;
   std::vector<int> pending_collar_rst_;
   std::vector<bool> pending_collar_rst_high_;
+  std::function<bool(Harness&)> fall_cond_;
+  PinFall pin_fall_;
 
   // Table check
   unsigned table_entries_seen_ = 0;

@@ -31,6 +31,8 @@ namespace {
 // high, two edges after the pin rises. A write happens in its first access
 // cycle, the cycle before PREADY rises.
 constexpr unsigned kSyncEdges = 2;
+// The internal reset asserts at the second rising edge after the input falls
+constexpr unsigned kAssert    = 2;
 constexpr unsigned kPinPulse  = 4;
 constexpr unsigned kAbortDone = 24;
 constexpr unsigned kResetLow  = 4;
@@ -376,8 +378,10 @@ CM_TEST(meet_pin_edge_start_write, kTestTable, 3'000'000) {
 // =============================================================================
 // The master is outside the reset and keeps PSEL and PENABLE high through it.
 // The reset input falls in the setup cycle, the first or the second access
-// cycle, in either clock phase. The transfer is never completed; the master
-// starts it again in the first cycle after the reset.
+// cycle, in either clock phase. A transfer whose second access cycle comes
+// before the internal reset asserts completes there. One set up in the cycle
+// of the fall is never completed; the master starts it again in the first
+// cycle after the reset.
 CM_TEST(reset_held_apb_access, kTestTable, 1'000'000) {
   const std::vector<Kept> kept = load_kept_repairs(h);
   for (unsigned v = 0; v < 6; ++v) {
@@ -398,7 +402,7 @@ CM_TEST(reset_held_apb_access, kTestTable, 1'000'000) {
     h.check(h.wait_until([&h] { return h.apb_idle(); }, 64), "APB master busy");
     unsigned ready_in_reset = 0;
     h.on_sample = [&ready_in_reset](Harness& x) {
-      if ((!x.rst_in() || x.internal_reset()) && x.top()->pready_o) ++ready_in_reset;
+      if (x.internal_reset() && x.top()->pready_o) ++ready_in_reset;
     };
 
     // A START while idle must not start a run; a STATUS read during a run
@@ -417,9 +421,16 @@ CM_TEST(reset_held_apb_access, kTestTable, 1'000'000) {
     const uint64_t first = release_reset(h);
     h.note("%s: setup %llu, fall %llu, first cycle after the reset %llu", what,
            (unsigned long long)setup, (unsigned long long)fall, (unsigned long long)first);
-    h.check(held != ~0u && !h.apb_result(held).done && h.apb_result(held).setup_cycle == setup,
-            "%s: held transfer completed", what);
-    h.check(h.top()->psel_i && h.top()->penable_i, "%s: master not holding the access", what);
+    if (phase == 0) {
+      h.check(held != ~0u && !h.apb_result(held).done && h.apb_result(held).setup_cycle == setup,
+              "%s: held transfer completed", what);
+      h.check(h.top()->psel_i && h.top()->penable_i, "%s: master not holding the access", what);
+    } else {
+      h.check(held != ~0u && h.apb_result(held).done && h.apb_result(held).end_cycle == setup + 2 &&
+                  !h.apb_result(held).err,
+              "%s: transfer not completed in its second access cycle, before the internal reset",
+              what);
+    }
     h.expect_eq(ready_in_reset, 0, (std::string(what) + ": PREADY cycles in reset").c_str());
     h.on_sample = nullptr;
 
@@ -453,18 +464,18 @@ CM_TEST(reset_held_apb_access, kTestTable, 1'000'000) {
 // =============================================================================
 // Fuse transfer held across the controller reset
 // =============================================================================
-// The fuse controller is outside the reset. A value offered before the reset
-// input falls is taken at once and may be lost; one offered from the cycle of
-// the fall on, or waiting behind a run or a previous value, is held and taken
-// in the first cycle after the reset.
+// The fuse controller is outside the reset. A value offered before the
+// internal reset asserts is taken at once and may be lost; one offered from
+// the cycle of the assertion on, or waiting behind a run or a previous value,
+// is held and taken in the first cycle after the reset.
 CM_TEST(reset_held_fuse_transfer, kTestTable, 1'000'000) {
   struct Case {
     int  offset;    // first valid cycle from the fall
     bool running;   // offered during a run, so held from well before the fall
     bool behind;    // a second value waits behind one taken 3 cycles before the fall
   };
-  const Case cases[] = {{-2, false, false}, {-1, false, false}, {0, false, false},
-                        {1, false, false},  {0, true, false},   {-3, false, true}};
+  const Case cases[] = {{-2, false, false}, {0, false, false}, {1, false, false},
+                        {2, false, false},  {0, true, false},  {-1, false, true}};
   const unsigned mems[] = {0, 6, 11, 19, 2, 0};
   const Kept keep{31, 300, make_repair(h.mem(31), 1, 300, 3, -1)};
   fuse_load(h, keep.mem, keep.repair);
@@ -504,15 +515,15 @@ CM_TEST(reset_held_fuse_transfer, kTestTable, 1'000'000) {
       if (!high && h.now() == fall) h.set_rst(false);
       h.cycle();
     }
-    if (!cs.behind) held_id = cs.offset >= 0 || cs.running ? first_id : ~0u;
+    if (!cs.behind) held_id = cs.offset >= int(kAssert) || cs.running ? first_id : ~0u;
     const uint64_t first = release_reset(h);
     h.on_sample = [&sels](Harness& x) { sels.push_back(x.bus_sel()); };
     h.cycle(12);
     h.on_sample = nullptr;
     h.fuse_cancel();
 
-    // Taken before the fall: at once, then either whole or lost
-    if (cs.offset < 0) {
+    // Taken before the internal reset: at once, then either whole or lost
+    if (cs.offset < int(kAssert) && !cs.running) {
       const FuseTxn& t = h.fuse_txn(first_id);
       h.check(t.done && t.accept_cycle == post, "%s: value offered in %llu taken in %llu (%d)",
               what, (unsigned long long)post, (unsigned long long)t.accept_cycle, int(t.done));
@@ -557,9 +568,10 @@ CM_TEST(reset_held_fuse_transfer, kTestTable, 1'000'000) {
 // Export nibble held by a stalled receiver across the controller reset
 // =============================================================================
 // The receiver stalls on a group's last nibble, in mid-group, or on a first
-// nibble; the reset falls with ready raised in the same cycle. Nothing is
-// transferred in reset, the cut group never gets its last nibble, and the next
-// run's stream starts with a first nibble and matches the model.
+// nibble; the reset falls and ready rises in the cycle in which the internal
+// reset asserts. Nothing is transferred from the fall on, the cut group never
+// gets its last nibble, and the next run's stream starts with a first nibble
+// and matches the model.
 CM_TEST(reset_held_export_nibble, kTestTable, 10'000'000) {
   const std::vector<Kept> kept = load_kept_repairs(h);
   const unsigned mem = 2;
@@ -597,7 +609,7 @@ CM_TEST(reset_held_export_nibble, kTestTable, 10'000'000) {
                 h.exp_payload_changes() == changed,
             "%s: nibble not held while ready is low", where);
 
-    // Reset with ready raised in the cycle of the fall
+    // Reset, with ready raised as the internal reset asserts
     if (v == 1) {
       h.set_rst(false, true);
       h.cycle();
@@ -605,8 +617,9 @@ CM_TEST(reset_held_export_nibble, kTestTable, 10'000'000) {
       h.set_rst(false);
     }
     const uint64_t fall = h.now();
+    h.cycle(kAssert);
     h.sink_ready(100, 100);
-    h.cycle(kResetLow);
+    h.cycle(kResetLow - kAssert);
     release_reset(h);
     h.cycle(50);
     size_t after_fall = 0;
@@ -667,9 +680,10 @@ CM_TEST(reset_held_export_nibble, kTestTable, 10'000'000) {
 // Signature offer held by a stalled fuse controller across the controller reset
 // =============================================================================
 // Memory 0 is repaired by the run and its signature waits on ready low. The
-// reset falls with ready raised in the same cycle: nothing is transferred,
-// valid stays low after the reset, and the collar keeps the repair the run
-// loaded. The next run offers the signature again.
+// reset falls, and ready rises in the cycle in which the internal reset
+// asserts: nothing is transferred, valid stays low after the reset, and the
+// collar keeps the repair the run loaded. The next run offers the signature
+// again.
 CM_TEST(reset_held_signature_offer, kTestTable, 2'000'000) {
   const uint32_t mask = 1u << 0;
   const uint32_t ctrl = reg::CTRL_REPAIR_EN;
@@ -703,8 +717,9 @@ CM_TEST(reset_held_signature_offer, kTestTable, 2'000'000) {
     } else {
       h.set_rst(false);
     }
+    h.cycle(kAssert);
     h.sink_ready(100, 100);
-    h.cycle(kResetLow);
+    h.cycle(kResetLow - kAssert);
     release_reset(h);
     h.cycle(40);
     h.expect_eq(h.sig_transfers() - taken, 0, (std::string(what) + ": signature transfers").c_str());

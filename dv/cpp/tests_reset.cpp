@@ -307,6 +307,72 @@ CM_TEST(reset_between_edges, kTestTable, 2'000'000) {
   h.check(h.sel_checks() > 1000, "selection monitor idle");
 }
 
+// The master is not reset with the controller and reads ID back to back,
+// idle and during a run. The reset input falls between edges in the setup,
+// first or second access cycle of a read. No handshake output changes before
+// the edge. A read whose second access cycle comes before the internal reset
+// asserts completes in it; one that has not reached it is seen again from
+// the first cycle after the reset and completes one cycle later.
+CM_TEST(reset_apb_between_edges, kTestTable, 600000) {
+  static const char* const phase_name[] = {"setup", "first access", "second access"};
+  for (unsigned v = 0; v < 6; ++v) {
+    const unsigned phase = v % 3;
+    const bool running   = v >= 3;
+    char what[96];
+    std::snprintf(what, sizeof what, "input falls in the %s cycle of a read%s", phase_name[phase],
+                  running ? " during a run" : "");
+    if (running) {
+      h.configure(0, 1u << 2);
+      h.start_measured();
+      h.cycle(300);
+    }
+    h.apb_gap(0, 0);
+    h.check(h.wait_until([&h] { return h.apb_idle(); }, 64), "APB master busy");
+    int hit = -1;
+    h.rst_low_when([&](Harness& x) {
+      const int cur = x.apb_current();
+      if (cur < 0) return false;
+      const ApbResult& t = x.apb_result(unsigned(cur));
+      if (t.write || t.addr != reg::ID) return false;
+      const bool at = phase == 0   ? x.apb_in_setup()
+                      : phase == 1 ? x.apb_in_access() && t.access_cycles == 1
+                                   : x.apb_in_access() && t.access_cycles == 2;
+      if (at) hit = cur;
+      return at;
+    });
+    for (unsigned n = 0; n < 64 && !h.pin_fall().fired; ++n) {
+      const unsigned id = h.apb_post(false, reg::ID);
+      while (!h.apb_result(id).done && !h.pin_fall().fired) h.cycle();
+    }
+    const PinFall f = h.pin_fall();
+    if (!h.check(f.fired && hit >= 0, "%s: not reached", what)) {
+      h.rst_low_when(nullptr);
+      h.set_rst(true);
+      h.cycle(4);
+      continue;
+    }
+    h.cycle(3);
+    const uint64_t first = release_controller_reset(h);
+    h.wait_apb(unsigned(hit));
+    const ApbResult r = h.apb_result(unsigned(hit));
+    const std::string changed = f.before.handshake_changes(f.after);
+    h.check(changed.empty(), "%s: handshake outputs changed when the input fell: %s", what,
+            changed.c_str());
+    const uint64_t end = phase == 2 ? f.cycle : phase == 1 ? f.cycle + 1 : first + 1;
+    h.check(r.done && !r.err && r.rdata == reg::ID_VALUE && r.end_cycle == end,
+            "%s: read ended in cycle %llu (fall in %llu, first cycle after the reset %llu), expected "
+            "%llu, data 0x%08x, PSLVERR %d",
+            what, (unsigned long long)r.end_cycle, (unsigned long long)f.cycle,
+            (unsigned long long)first, (unsigned long long)end, r.rdata, int(r.err));
+    h.apb_gap(0, 3);
+    h.cycle(8);
+    h.check(!h.done_pin() && !h.bus_sel().test_en, "%s: run after the reset", what);
+  }
+  h.configure(0, 1u << 0);
+  h.start_measured();
+  h.check(h.wait_run_end(h.run_cycles_bound(1)) != 0 && h.go_pin(), "run after the resets failed");
+}
+
 CM_TEST(reset_during_repair_load, kTestTable, 200000) {
   const MemCfg& c = h.mem(31);
   Repair old_r = repair_row_and_shift(c, 0, 7, 3, -1);

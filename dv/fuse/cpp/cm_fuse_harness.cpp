@@ -275,6 +275,7 @@ void Harness::low_phase() {
   sig_drive();
   rep_drive();
   eval();
+  if (fall_cond_ && rst_in_ && fall_cond_(*this)) fall_between_edges();
 }
 
 void Harness::sample_phase() {
@@ -310,6 +311,7 @@ void Harness::rising_edge() {
   rst_s1_ = rst_in_;
   if (!rst_s2_) rst_s2_seen_ = false;
   if (!s2_was && rst_s2_) closing_ = false;
+  if (s2_was && !rst_s2_) on_internal_reset();
   if (!rst_s2_) {
     dreq_s1_ = dreq_s2_ = false;
     supply_s1_ = supply_s2_ = false;
@@ -349,16 +351,31 @@ uint64_t Harness::power_up(unsigned low_cycles) {
   return cycle_;
 }
 
+// The pin cuts the macro's strobe, pulse and enable at once, so a sequence in
+// progress is not held to the model. A master reset with the block drops its
+// transfer. The ports work on until the internal reset asserts.
 void Harness::on_reset_fall() {
   ++resets_;
-  // Transfers seen up to the last edge are checked before the reset clears
-  // the predictor; values received before the reset do not count after it
-  if (cycle_ > 0) {
-    std::string why;
-    if (!model_.dist().advance(cycle_ - 1, &why) && predictor_errors_ < kMaxPortMessages) {
-      ++predictor_errors_;
-      error("repair output: %s", why.c_str());
-    }
+  pgm_active_        = false;
+  pgm_closed_by_sig_ = false;
+  if (apb_state_ != ApbState::IDLE && !apb_hold_reset_) {
+    ApbResult& t  = apb_txn_[size_t(apb_cur_)];
+    t.done        = true;
+    t.reset_seen  = true;
+    t.end_cycle   = cycle_;
+    apb_state_    = ApbState::IDLE;
+    apb_cur_      = -1;
+  }
+}
+
+// At the edge that asserts the internal reset. Transfers up to that edge are
+// checked before the reset clears the predictor; values received before the
+// reset do not count after it.
+void Harness::on_internal_reset() {
+  std::string why;
+  if (!model_.dist().advance(cycle_, &why) && predictor_errors_ < kMaxPortMessages) {
+    ++predictor_errors_;
+    error("repair output: %s", why.c_str());
   }
   model_.reset();
   timing_ = reset_timing();
@@ -374,16 +391,71 @@ void Harness::on_reset_fall() {
   raw_until_         = 0;
   staging_           = 0;
   rep_waiting_       = false;
-  if (apb_state_ != ApbState::IDLE && !apb_hold_reset_) {
-    ApbResult& t  = apb_txn_[size_t(apb_cur_)];
-    t.done        = true;
-    t.reset_seen  = true;
-    t.end_cycle   = cycle_;
-    apb_state_    = ApbState::IDLE;
-    apb_cur_      = -1;
-  } else if (apb_state_ != ApbState::IDLE) {
-    apb_txn_[size_t(apb_cur_)].reset_seen = true;
-  }
+  if (apb_state_ != ApbState::IDLE) apb_txn_[size_t(apb_cur_)].reset_seen = true;
+}
+
+void Harness::pin_low_when(std::function<bool(Harness&)> cond, unsigned low_cycles) {
+  fall_cond_       = std::move(cond);
+  fall_low_cycles_ = std::max(2u, low_cycles);
+  pin_fall_        = PinFall();
+}
+
+// Inputs of the cycle are applied and evaluated with the pin high, then the
+// pin falls and the block is evaluated again before the edge
+void Harness::fall_between_edges() {
+  pin_fall_.fired  = true;
+  pin_fall_.cycle  = cycle_;
+  pin_fall_.before = snapshot();
+  fall_cond_       = nullptr;
+  rst_in_          = false;
+  rst_next_        = false;
+  pin_low_left_    = int(fall_low_cycles_) - 1;
+  closing_         = true;
+  pin_fell_at_     = cycle_;
+  top_->rst_ni     = 0;
+  on_reset_fall();
+  eval();
+  pin_fall_.after = snapshot();
+}
+
+PortSnapshot Harness::snapshot() const {
+  PortSnapshot p;
+  p.pready    = top_->pready_o;
+  p.irq       = top_->irq_o;
+  p.sig_ready = top_->sig_ready_o;
+  p.rep_valid = top_->rep_valid_o;
+  p.load_done = top_->load_done_o;
+  p.load_ok   = top_->load_ok_o;
+  p.read      = top_->fuse_read_o;
+  p.pulse     = top_->fuse_pulse_o;
+  p.pgm_en    = top_->fuse_pgm_en_o;
+  return p;
+}
+
+std::string PortSnapshot::handshake_changes(const PortSnapshot& o) const {
+  std::string s;
+  auto one = [&s](bool a, bool b, const char* name) {
+    if (a == b) return;
+    s += std::string(s.empty() ? "" : ", ") + name + " " + std::to_string(int(a)) + " -> " +
+         std::to_string(int(b));
+  };
+  one(pready, o.pready, "pready_o");
+  one(irq, o.irq, "irq_o");
+  one(sig_ready, o.sig_ready, "sig_ready_o");
+  one(rep_valid, o.rep_valid, "rep_valid_o");
+  one(load_done, o.load_done, "load_done_o");
+  one(load_ok, o.load_ok, "load_ok_o");
+  return s;
+}
+
+std::string PortSnapshot::describe() const {
+  char buf[160];
+  std::snprintf(buf, sizeof buf,
+                "pready %d irq %d sig_ready %d rep_valid %d load_done %d load_ok %d | read %d pulse %d "
+                "pgm_en %d",
+                int(pready), int(irq), int(sig_ready), int(rep_valid), int(load_done), int(load_ok),
+                int(read), int(pulse), int(pgm_en));
+  return buf;
 }
 
 void Harness::on_reset_release() {
@@ -438,7 +510,8 @@ void Harness::apb_drive() {
     case ApbState::IDLE:
       if (apb_gap_left_ > 0) {
         --apb_gap_left_;
-      } else if (!apb_queue_.empty() && !in_reset()) {
+      } else if (!apb_queue_.empty() && (apb_hold_reset_ || !in_reset())) {
+        // A master that is not reset with the block may start in its reset
         apb_cur_ = int(apb_queue_.front());
         apb_queue_.pop_front();
         apb_state_ = ApbState::SETUP;
@@ -478,7 +551,7 @@ void Harness::apb_drive() {
 void Harness::apb_sample() {
   if (apb_state_ != ApbState::ACCESS) return;
   ApbResult& t = apb_txn_[size_t(apb_cur_)];
-  if (in_reset()) {
+  if (internal_reset()) {
     t.reset_seen = true;
     apb_access_  = 0;
     return;
@@ -750,6 +823,7 @@ void Harness::set_supply(bool ok) { supply_ = ok; }
 bool Harness::load_done() const { return top_->load_done_o; }
 bool Harness::load_ok() const { return top_->load_ok_o; }
 bool Harness::irq() const { return top_->irq_o; }
+bool Harness::pready() const { return top_->pready_o; }
 bool Harness::pgm_en() const { return top_->fuse_pgm_en_o; }
 bool Harness::pulse_pin() const { return top_->fuse_pulse_o; }
 bool Harness::read_pin() const { return top_->fuse_read_o; }
@@ -777,7 +851,7 @@ void Harness::macro_step() {
 }
 
 void Harness::monitor_rep() {
-  const bool rst = in_reset();
+  const bool rst = internal_reset();
 
   // Hold rule, then the transfer; decided before the edge that ends the
   // cycle, so before any capture taken at that edge
@@ -808,20 +882,26 @@ void Harness::monitor_rep() {
 }
 
 void Harness::monitor() {
-  const bool rst = in_reset();
+  const bool rst = internal_reset();
 
-  // Ports closed while rst_ni is low or the internal reset is active
-  if (checks_on_ && rst) {
+  // Handshake outputs closed while the internal reset is active, and the
+  // macro's strobe, pulse and enable also while rst_ni is low
+  if (checks_on_ && (rst || !rst_in_)) {
     const struct {
       bool v;
+      bool closed;
       const char* name;
-    } closed[] = {{bool(top_->pready_o), "pready_o"},         {bool(top_->sig_ready_o), "sig_ready_o"},
-                  {bool(top_->rep_valid_o), "rep_valid_o"},   {bool(top_->load_done_o), "load_done_o"},
-                  {bool(top_->load_ok_o), "load_ok_o"},       {bool(top_->irq_o), "irq_o"},
-                  {bool(top_->fuse_read_o), "fuse_read_o"},   {bool(top_->fuse_pulse_o), "fuse_pulse_o"},
-                  {bool(top_->fuse_pgm_en_o), "fuse_pgm_en_o"}};
+    } closed[] = {{bool(top_->pready_o), rst, "pready_o"},
+                  {bool(top_->sig_ready_o), rst, "sig_ready_o"},
+                  {bool(top_->rep_valid_o), rst, "rep_valid_o"},
+                  {bool(top_->load_done_o), rst, "load_done_o"},
+                  {bool(top_->load_ok_o), rst, "load_ok_o"},
+                  {bool(top_->irq_o), rst, "irq_o"},
+                  {bool(top_->fuse_read_o), true, "fuse_read_o"},
+                  {bool(top_->fuse_pulse_o), true, "fuse_pulse_o"},
+                  {bool(top_->fuse_pgm_en_o), true, "fuse_pgm_en_o"}};
     for (const auto& c : closed)
-      if (c.v && reset_errors_ < kMaxPortMessages) {
+      if (c.v && c.closed && reset_errors_ < kMaxPortMessages) {
         ++reset_errors_;
         error("%s high in reset: rst_ni %d, fell %llu cycles ago, rose %llu cycles ago", c.name,
               int(rst_in_), (unsigned long long)(cycle_ - pin_fell_at_),

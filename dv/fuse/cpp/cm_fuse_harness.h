@@ -122,6 +122,33 @@ struct RepTransfer {
   uint64_t value = 0;
 };
 
+// Outputs of the block in one evaluation: the handshake outputs, then the
+// macro's strobe, pulse and program enable
+struct PortSnapshot {
+  bool pready    = false;
+  bool irq       = false;
+  bool sig_ready = false;
+  bool rep_valid = false;
+  bool load_done = false;
+  bool load_ok   = false;
+  bool read      = false;
+  bool pulse     = false;
+  bool pgm_en    = false;
+
+  // Names of the handshake outputs that differ from another snapshot
+  std::string handshake_changes(const PortSnapshot& other) const;
+  std::string describe() const;
+};
+
+// A fall of rst_ni between two edges, with the outputs just before and just
+// after it in the same cycle
+struct PinFall {
+  bool         fired = false;
+  uint64_t     cycle = 0;
+  PortSnapshot before;
+  PortSnapshot after;
+};
+
 // What a PROGRAM did on the macro against the model's prediction
 struct ProgramCheck {
   bool          ran        = false;
@@ -177,9 +204,18 @@ class Harness : public HarnessBase {
   // reset has released; returns the first cycle out of reset
   uint64_t power_up(unsigned low_cycles = 4);
   bool rst_pin() const { return rst_in_; }
+  // From the 2nd rising edge after rst_ni falls to the 2nd after it rises;
+  // the handshake outputs are low only here
   bool internal_reset() const { return !rst_s2_; }
   // From the cycle with rst_ni low until the internal reset releases
   bool in_reset() const { return !rst_in_ || !rst_s2_ || closing_; }
+  // Drops rst_ni for low_cycles cycles (2 at least) in the first cycle in
+  // which cond holds, after the other inputs of that cycle are applied and
+  // before its rising edge; pin_fall() keeps the outputs around the fall
+  void pin_low_when(std::function<bool(Harness&)> cond, unsigned low_cycles);
+  bool pin_fall_armed() const { return bool(fall_cond_); }
+  const PinFall& pin_fall() const { return pin_fall_; }
+  PortSnapshot snapshot() const;
   uint64_t release_cycle() const { return release_cycle_; }
   unsigned resets() const { return resets_; }
 
@@ -187,6 +223,9 @@ class Harness : public HarnessBase {
   unsigned apb_post(bool write, uint32_t addr, uint32_t data = 0, unsigned strb = 0xf);
   const ApbResult& apb_result(unsigned id) const { return apb_txn_.at(id); }
   bool apb_idle() const;
+  // The transfer in progress is in its access phase, and its number
+  bool apb_in_access() const { return apb_state_ == ApbState::ACCESS; }
+  int apb_current() const { return apb_cur_; }
   void apb_wait(unsigned id);
   ApbResult apb_read(uint32_t addr);
   ApbResult apb_write(uint32_t addr, uint32_t data, unsigned strb = 0xf);
@@ -230,6 +269,7 @@ class Harness : public HarnessBase {
   bool load_done() const;
   bool load_ok() const;
   bool irq() const;
+  bool pready() const;
   bool pgm_en() const;
   bool pulse_pin() const;
   bool read_pin() const;
@@ -302,7 +342,9 @@ class Harness : public HarnessBase {
   void monitor();
   void check_sim_errors();
   void on_reset_fall();
+  void on_internal_reset();
   void on_reset_release();
+  void fall_between_edges();
   void start_load(bool command, uint64_t edge);
   void program_accept(uint64_t edge);
   void finish_program();
@@ -341,6 +383,9 @@ class Harness : public HarnessBase {
   int pin_low_left_ = -1;
   uint64_t release_cycle_ = 0;
   unsigned resets_ = 0;
+  std::function<bool(Harness&)> fall_cond_;
+  unsigned fall_low_cycles_ = 2;
+  PinFall pin_fall_;
 
   // Synchronized inputs as the block sees them
   bool dist_req_ = false;

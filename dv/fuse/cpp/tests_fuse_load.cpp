@@ -106,7 +106,7 @@ CM_TEST(load_sessions, kAll, 100'000) {
       h.rep_pattern(100);
     else
       h.rep_pattern(40 + unsigned(h.rand(60)), 4, 2, 60);
-    h.power_up(1 + unsigned(h.rand(6)));
+    h.power_up(2 + unsigned(h.rand(5)));
     h.wait_quiet(200'000);
     h.check_state("sessions loaded");
     h.check(h.model().append() == end, "model: append %d, sessions end at %d", h.model().append(), end);
@@ -340,14 +340,14 @@ CM_TEST(load_reset_during, kAll, 200'000) {
   h.check_state("undisturbed load");
 
   // Resets at random points of the read passes and of a stalled distribution;
-  // the first two hold rst_ni low for a single cycle
+  // the first two hold rst_ni low for the shortest pulse of 2 cycles
   h.rep_pattern(50, 5, 5, 80);
   for (unsigned i = 0; i < 12; ++i) {
-    h.power_up(i < 2 ? 1 : 1 + unsigned(h.rand(4)));
+    h.power_up(i < 2 ? 2 : 2 + unsigned(h.rand(3)));
     const uint64_t wait = h.rand(i < 6 ? span : span * 4);
     h.cycle(unsigned(wait));
   }
-  h.pin_low(1);
+  h.pin_low(2);
   h.cycle(1);
   const uint64_t last = h.power_up();
   h.wait_quiet(400'000);

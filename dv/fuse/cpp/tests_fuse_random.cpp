@@ -60,7 +60,7 @@ void random_program(Harness& h) {
   } else if (twist < 4) {
     // Reset somewhere in the sequence
     h.cycle(unsigned(h.rand(3000)));
-    h.pin_low(1 + unsigned(h.rand(5)));
+    h.pin_low(2 + unsigned(h.rand(4)));
     h.cycle(1);
     h.wait_until([&] { return !h.in_reset(); }, 100);
     return;
@@ -106,7 +106,7 @@ void random_step(Harness& h) {
       break;
     case 8:
       h.cycle(unsigned(h.rand(400)));
-      h.pin_low(1 + unsigned(h.rand(6)));
+      h.pin_low(2 + unsigned(h.rand(5)));
       h.cycle(1);
       h.wait_until([&] { return !h.in_reset(); }, 100);
       break;
@@ -157,7 +157,7 @@ CM_TEST(random_traffic, kShort, 3'000'000) {
       at = preload(h, session_of(h.table(), random_records(h, 1 + unsigned(h.rand(12)))), at);
     if (h.chance(30)) h.cells().set_stray(at + int(h.rand(64)));
     h.rep_pattern(unsigned(50 + h.rand(51)), unsigned(h.rand(5)), 1, 60);
-    h.power_up(1 + unsigned(h.rand(6)));
+    h.power_up(2 + unsigned(h.rand(5)));
     for (unsigned step = 0; step < 40; ++step) {
       random_step(h);
       if (h.model().append() > 1800) break;

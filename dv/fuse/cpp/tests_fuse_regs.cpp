@@ -369,12 +369,12 @@ CM_TEST(apb_through_reset, kShort, 100'000) {
   h.wait_quiet(20'000);
   h.expect_eq(h.rd(reg::IRQ_ENABLE), 0, "IRQ_ENABLE after a write cut by the reset");
 
-  // A master that holds PSEL and PENABLE through the reset makes a new
-  // transfer from the release, with one wait state counted from there
+  // A master that holds PSEL and PENABLE through the reset, set up in the
+  // cycle rst_ni falls, makes a new transfer from the release, with one wait
+  // state counted from there
   h.apb_hold_through_reset(true);
   for (int i = 0; i < 2; ++i) {
     id = i == 0 ? h.apb_post_now(true, reg::IRQ_ENABLE, 0x5) : h.apb_post_now(false, reg::ID);
-    h.cycle(2);
     h.pin_low(2 + unsigned(h.rand(3)));
     h.apb_wait(id);
     const ApbResult r = h.apb_result(id);
@@ -390,7 +390,6 @@ CM_TEST(apb_through_reset, kShort, 100'000) {
   // A command held through the reset meets the power-up load, which runs from
   // the first cycle after the release, so it is refused with BUSY
   id = h.apb_post_now(true, reg::CMD, reg::CMD_RAW_READ);
-  h.cycle(2);
   h.pin_low(2 + unsigned(h.rand(3)));
   h.apb_wait(id);
   const ApbResult cmd = h.apb_result(id);

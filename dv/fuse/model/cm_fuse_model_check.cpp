@@ -2420,6 +2420,25 @@ void check_macro() {
     dy.pins.pgm_en = false;
     dy.cycles(1);
     g.expect(!my.violations().empty(), "setup 0: early drop not caught");
+    // Setup 4 and hold 51: high through rise + 3 + 51, a fall one cycle
+    // earlier is caught
+    Timing w = t;
+    w.t_setup = 4;
+    w.t_hold  = 51;
+    for (int early = 0; early < 2; ++early) {
+      FuseMacro mw(64, 3);
+      mw.set_timing(w);
+      MacroDriver dw(mw);
+      dw.cycles(4);
+      dw.pins.pgm_en = true;
+      dw.cycles(4 + 51 - early);
+      dw.pins.pgm_en = false;
+      dw.cycles(1);
+      if (early)
+        g.expect(!mw.violations().empty(), "setup 4, hold 51: fall a cycle early not caught");
+      else
+        g.expect(mw.violations().empty(), "setup 4, hold 51: violations: " + mw.violation_text());
+    }
   }
   {
     Group g("fuse macro: a cut pulse may leave a weak fuse");

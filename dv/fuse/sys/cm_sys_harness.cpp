@@ -262,7 +262,82 @@ void Harness::drive_phase() {
   top_->func_we_i = we;
 
   eval();
+  if (fall_cond_[0] && mbist_rst_in_ && fall_cond_[0](*this)) fall_between_edges(Port::MBIST);
+  if (fall_cond_[1] && fuse_rst_in_ && fall_cond_[1](*this)) fall_between_edges(Port::FUSE);
 }
+
+void Harness::rst_low_when(Port block, std::function<bool(Harness&)> cond) {
+  fall_cond_[unsigned(block)] = std::move(cond);
+  fall_[unsigned(block)]      = PinFall();
+}
+
+// The inputs of the cycle are evaluated with the pin high, then the pin falls
+// and both blocks are evaluated again before the edge
+void Harness::fall_between_edges(Port block) {
+  PinFall& f = fall_[unsigned(block)];
+  f.fired    = true;
+  f.cycle    = cycle_;
+  f.before   = snapshot();
+  fall_cond_[unsigned(block)] = nullptr;
+  if (block == Port::MBIST) {
+    mbist_rst_in_      = false;
+    mbist_rst_next_    = false;
+    top_->mbist_rst_ni = 0;
+  } else {
+    fuse_rst_in_      = false;
+    fuse_rst_next_    = false;
+    top_->fuse_rst_ni = 0;
+  }
+  eval();
+  f.after = snapshot();
+}
+
+PortSnapshot Harness::snapshot() const {
+  PortSnapshot p;
+  p.mbist_pready = top_->mbist_pready_o;
+  p.fuse_ready   = top_->rep_ready_o;
+  p.sig_valid    = top_->sig_valid_o;
+  p.exp_valid    = top_->exp_valid_o;
+  p.fuse_pready  = top_->fuse_pready_o;
+  p.fuse_irq     = top_->fuse_irq_o;
+  p.sig_ready    = top_->sig_ready_o;
+  p.rep_valid    = top_->rep_valid_o;
+  p.load_done    = top_->load_done_o;
+  p.load_ok      = top_->load_ok_o;
+  p.read         = top_->fuse_read_o;
+  p.pulse        = top_->fuse_pulse_o;
+  p.pgm_en       = top_->fuse_pgm_en_o;
+  p.sig          = sig_value();
+  p.rep_mem      = top_->rep_mem_o;
+  p.rep          = top_->rep_repair_o & ((uint64_t{1} << kRepairW) - 1);
+  return p;
+}
+
+std::string PortSnapshot::handshake_changes(const PortSnapshot& o) const {
+  std::string s;
+  auto one = [&s](bool a, bool b, const char* name) {
+    if (a == b) return;
+    s += std::string(s.empty() ? "" : ", ") + name + " " + std::to_string(int(a)) + " -> " +
+         std::to_string(int(b));
+  };
+  one(mbist_pready, o.mbist_pready, "MBIST pready_o");
+  one(fuse_ready, o.fuse_ready, "MBIST fuse_ready_o");
+  one(sig_valid, o.sig_valid, "MBIST sig_valid_o");
+  one(exp_valid, o.exp_valid, "MBIST exp_valid_o");
+  one(fuse_pready, o.fuse_pready, "fuse pready_o");
+  one(fuse_irq, o.fuse_irq, "fuse irq_o");
+  one(sig_ready, o.sig_ready, "fuse sig_ready_o");
+  one(rep_valid, o.rep_valid, "fuse rep_valid_o");
+  one(load_done, o.load_done, "fuse load_done_o");
+  one(load_ok, o.load_ok, "fuse load_ok_o");
+  return s;
+}
+
+bool Harness::sig_valid() const { return top_->sig_valid_o; }
+bool Harness::sig_ready() const { return top_->sig_ready_o; }
+bool Harness::rep_valid() const { return top_->rep_valid_o; }
+bool Harness::rep_ready() const { return top_->rep_ready_o; }
+uint64_t Harness::sig_value() const { return uint64_t(top_->sig_o) & ((uint64_t{1} << kSigW) - 1); }
 
 // Outputs of the cycle, before the edge that ends it
 void Harness::sample_phase() {
@@ -281,15 +356,23 @@ void Harness::sample_phase() {
   apb_sample(Port::MBIST);
   apb_sample(Port::FUSE);
   monitor_streams();
+  if (on_sample) on_sample(*this);
 }
 
 void Harness::rising_edge() {
   top_->clk_i = 1;
   eval();
+  const bool fuse_was = fuse_s2_;
   mbist_s2_ = mbist_s1_;
   mbist_s1_ = mbist_rst_in_;
   fuse_s2_  = fuse_s1_;
   fuse_s1_  = fuse_rst_in_;
+  // The internal reset clears the fuse controller at this edge, after the
+  // transfers of the cycle that it ends
+  if (fuse_was && !fuse_s2_) {
+    fuse_model_->reset();
+    fuse_macro_->set_timing(fuse_model_->timing());
+  }
   ++cycle_;
   check_sim_errors();
   if (cycle_ >= cycle_limit_) {
@@ -300,13 +383,9 @@ void Harness::rising_edge() {
   }
 }
 
-// A fuse reset clears the model and the timing registers, and its release
+// The release of a fuse reset clears the model and the timing registers and
 // starts the power-up load over the fuses as they are
 void Harness::fuse_reset_events(bool old_pin, bool new_pin) {
-  if (old_pin && !new_pin) {
-    fuse_model_->reset();
-    fuse_macro_->set_timing(fuse_model_->timing());
-  }
   if (!old_pin && new_pin) {
     fuse_model_->reset();
     fuse_macro_->set_timing(fuse_model_->timing());
@@ -321,7 +400,7 @@ void Harness::fuse_reset_events(bool old_pin, bool new_pin) {
 void Harness::check_reset_outputs() {
   if (reset_errors_ >= kMaxMessages) return;
   std::string bad;
-  if (mbist_in_reset()) {
+  if (mbist_internal_reset()) {
     if (top_->mbist_pready_o) bad += " MBIST PREADY";
     if (top_->rep_ready_o) bad += " MBIST fuse ready";
     if (top_->sig_valid_o) bad += " signature valid";
@@ -329,16 +408,17 @@ void Harness::check_reset_outputs() {
   }
   if (!mbist_s2_ && (top_->done_o || top_->go_o || top_->mbist_irq_o))
     bad += " MBIST done, go or irq";
-  if (fuse_in_reset()) {
+  if (fuse_internal_reset()) {
     if (top_->fuse_pready_o) bad += " fuse PREADY";
     if (top_->sig_ready_o) bad += " signature ready";
     if (top_->rep_valid_o) bad += " repair valid";
     if (top_->load_done_o) bad += " load_done";
     if (top_->load_ok_o) bad += " load_ok";
     if (top_->fuse_irq_o) bad += " fuse irq";
-    if (top_->fuse_read_o || top_->fuse_pulse_o || top_->fuse_pgm_en_o)
-      bad += " fuse strobe, pulse or enable";
   }
+  // The macro's strobe, pulse and enable fall with the pin itself
+  if (fuse_in_reset() && (top_->fuse_read_o || top_->fuse_pulse_o || top_->fuse_pgm_en_o))
+    bad += " fuse strobe, pulse or enable";
   if (bad.empty()) return;
   ++reset_errors_;
   error("high during reset:%s", bad.c_str());
@@ -350,16 +430,17 @@ void Harness::monitor_streams() {
   const bool rr       = top_->rep_ready_o;
   const uint64_t rval = (uint64_t(top_->rep_mem_o) << kRepairW) |
                         (top_->rep_repair_o & ((uint64_t{1} << kRepairW) - 1));
-  if (checks_on_ && !fuse_in_reset() && rep_wait_ && (!rv || rval != rep_wait_value_) &&
+  if (checks_on_ && !fuse_internal_reset() && rep_wait_ && (!rv || rval != rep_wait_value_) &&
       stream_errors_ < kMaxMessages) {
     ++stream_errors_;
     error("repair output withdrawn or changed while waiting: 0x%llx -> %s0x%llx",
           (unsigned long long)rep_wait_value_, rv ? "" : "invalid ", (unsigned long long)rval);
   }
-  rep_wait_       = rv && !rr && !fuse_in_reset();
+  rep_wait_       = rv && !rr && !fuse_internal_reset();
   rep_wait_value_ = rval;
-  if (rv && !rr && first_rep_wait_ == 0) first_rep_wait_ = cycle_;
-  if (rv && rr) {
+  // The outputs are known only once the power-on resets have asserted
+  if (checks_on_ && rv && !rr && first_rep_wait_ == 0) first_rep_wait_ = cycle_;
+  if (checks_on_ && rv && rr) {
     RepEvent e;
     e.cycle  = cycle_;
     e.mem    = top_->rep_mem_o;
@@ -374,15 +455,15 @@ void Harness::monitor_streams() {
   const bool sv       = top_->sig_valid_o;
   const bool sr       = top_->sig_ready_o;
   const uint64_t sval = uint64_t(top_->sig_o) & ((uint64_t{1} << kSigW) - 1);
-  if (checks_on_ && !mbist_in_reset() && sig_wait_ && (!sv || sval != sig_wait_value_) &&
+  if (checks_on_ && !mbist_internal_reset() && sig_wait_ && (!sv || sval != sig_wait_value_) &&
       stream_errors_ < kMaxMessages) {
     ++stream_errors_;
     error("signature withdrawn or changed while waiting: 0x%llx -> %s0x%llx",
           (unsigned long long)sig_wait_value_, sv ? "" : "invalid ", (unsigned long long)sval);
   }
-  sig_wait_       = sv && !sr && !mbist_in_reset();
+  sig_wait_       = sv && !sr && !mbist_internal_reset();
   sig_wait_value_ = sval;
-  if (sv && sr) {
+  if (checks_on_ && sv && sr) {
     SigEvent e;
     e.cycle  = cycle_;
     e.mem    = unsigned(sval & 31u);
@@ -392,7 +473,7 @@ void Harness::monitor_streams() {
     fuse_model_->capture(int(e.mem), fuse::SigStatus(e.status), e.repair.pack());
   }
 
-  if (top_->exp_valid_o && top_->exp_ready_i) ++exp_transfers_;
+  if (checks_on_ && top_->exp_valid_o && top_->exp_ready_i) ++exp_transfers_;
 }
 
 // =============================================================================
@@ -414,7 +495,7 @@ void Harness::apb_drive(Port port) {
     case ApbState::IDLE:
       if (m.busy) {
         m.state      = ApbState::SETUP;
-        m.reset_seen = port == Port::MBIST ? mbist_in_reset() : fuse_in_reset();
+        m.reset_seen = port == Port::MBIST ? mbist_internal_reset() : fuse_internal_reset();
         m.prot       = rng_.below(8);
         m.noise      = uint32_t(rng_.next());
       }
@@ -452,7 +533,7 @@ void Harness::apb_sample(Port port) {
   if (m.state != ApbState::ACCESS) return;
   const bool mb      = port == Port::MBIST;
   const char* name   = mb ? "MBIST" : "fuse";
-  if (mb ? mbist_in_reset() : fuse_in_reset()) m.reset_seen = true;
+  if (mb ? mbist_internal_reset() : fuse_internal_reset()) m.reset_seen = true;
   const bool pready  = mb ? top_->mbist_pready_o : top_->fuse_pready_o;
   // A register access takes one wait state; the fuse image window one to six
   const unsigned most = (!mb && image_window(m.txn.addr)) ? 7u : 2u;

@@ -134,6 +134,39 @@ struct FuncAccess {
   Word     data{};
 };
 
+// Handshake outputs of both blocks and the fuse macro's strobe, pulse and
+// enable in one evaluation
+struct PortSnapshot {
+  bool mbist_pready = false;
+  bool fuse_ready   = false;   // MBIST fuse port ready
+  bool sig_valid    = false;
+  bool exp_valid    = false;
+  bool fuse_pready  = false;
+  bool fuse_irq     = false;
+  bool sig_ready    = false;
+  bool rep_valid    = false;
+  bool load_done    = false;
+  bool load_ok      = false;
+  bool read         = false;
+  bool pulse        = false;
+  bool pgm_en       = false;
+  uint64_t sig      = 0;       // signature offered, 55 bits
+  unsigned rep_mem  = 0;
+  uint64_t rep      = 0;       // repair value offered, 48 bits
+
+  // Handshake outputs that differ from another snapshot, by name
+  std::string handshake_changes(const PortSnapshot& other) const;
+};
+
+// A fall of one block's rst_ni between two edges, with the outputs just
+// before and just after it in the same cycle
+struct PinFall {
+  bool         fired = false;
+  uint64_t     cycle = 0;
+  PortSnapshot before;
+  PortSnapshot after;
+};
+
 using cm::Watchdog;
 
 // Fuse table derived from an MBIST table, as the fuse specification states
@@ -169,8 +202,26 @@ class Harness : public HarnessBase {
   void set_mbist_rst(bool rst_n) { mbist_rst_next_ = rst_n; }
   void set_fuse_rst(bool rst_n) { fuse_rst_next_ = rst_n; }
   void set_collar_rst(unsigned id, bool rst_n);
+  // From the cycle with rst_ni low until the internal reset releases
   bool mbist_in_reset() const { return !mbist_rst_in_ || !mbist_s2_; }
   bool fuse_in_reset() const { return !fuse_rst_in_ || !fuse_s2_; }
+  // From the 2nd rising edge after rst_ni falls to the 2nd after it rises;
+  // the handshake outputs are low only here
+  bool mbist_internal_reset() const { return !mbist_s2_; }
+  bool fuse_internal_reset() const { return !fuse_s2_; }
+  // Drops the block's rst_ni in the first cycle in which cond holds, after
+  // the other inputs of that cycle are applied and before its rising edge;
+  // it stays low until set high again
+  void rst_low_when(Port block, std::function<bool(Harness&)> cond);
+  const PinFall& pin_fall(Port block) const { return fall_[unsigned(block)]; }
+  PortSnapshot snapshot() const;
+  bool sig_valid() const;
+  bool sig_ready() const;
+  bool rep_valid() const;
+  bool rep_ready() const;
+  uint64_t sig_value() const;
+  // Called in every cycle before the rising edge, with the outputs of that cycle
+  std::function<void(Harness&)> on_sample;
 
   // APB masters, one transfer in flight on each
   ApbResult apb(Port port, bool write, uint32_t addr, uint32_t data = 0, unsigned strb = 0xf);
@@ -260,6 +311,7 @@ class Harness : public HarnessBase {
   void check_reset_outputs();
   void monitor_streams();
   void fuse_reset_events(bool old_pin, bool new_pin);
+  void fall_between_edges(Port block);
 
   std::string test_;
   uint64_t seed_;
@@ -292,6 +344,8 @@ class Harness : public HarnessBase {
   bool dist_req_ = false;
   bool dist_req_q_ = false;
   bool supply_ok_ = true;
+  std::function<bool(Harness&)> fall_cond_[2];
+  PinFall fall_[2];
 
   // APB
   ApbMaster apb_[2];

@@ -721,5 +721,160 @@ CM_SYS_TEST(sys_fuse_reset_rerun, 2'000'000) {
   check_cells(h, faults, true, "second run");
 }
 
+// =============================================================================
+// Resets between clock edges
+// =============================================================================
+// MBIST reset alone while it offers a signature that the fuse controller is
+// ready to take. rst_ni falls between edges in the cycle of the offer. No
+// handshake output of either block changes before the edge, the transfer at
+// that edge completes on both sides, and the fuse image holds exactly the
+// offered value, which the distribution then brings to the collar.
+CM_SYS_TEST(sys_mbist_reset_meets_signature, 2'000'000) {
+  power_up(h, "blank power-up");
+  const MemCfg& c2     = h.mem(2);
+  const Faults faults  = {{2, Fault::stuck(at(c2, 37, 1, 5), 1)}};
+  const uint32_t mask  = fault_mask(faults);
+  Run run = prepare_run(h, production(mask), faults, 40);
+  expect_repaired(h, run.exp, faults, "signature run");
+  const ref::MemRun& e = run.exp.mems[2];
+  const uint64_t want  = 2u | (uint64_t(unsigned(e.sig_status)) << 5) | (e.sig_repair.pack() << 7);
+
+  h.rst_low_when(Port::MBIST, [](Harness& x) { return x.sig_valid() && x.sig_ready(); });
+  bool next_seen    = false;
+  bool next_valid   = false;
+  uint64_t next_sig = 0;
+  h.on_sample = [&](Harness& x) {
+    const PinFall& f = x.pin_fall(Port::MBIST);
+    if (f.fired && !next_seen && x.now() == f.cycle + 1) {
+      next_seen  = true;
+      next_valid = x.sig_valid();
+      next_sig   = x.sig_value();
+    }
+  };
+  start_run(h, run, false);
+  const PinFall& f = h.pin_fall(Port::MBIST);
+  if (!h.check(h.wait_until([&] { return f.fired; }, run_bound(h, run.cfg)),
+               "no signature offered to a ready fuse controller"))
+    return;
+  h.cycle(3);
+  h.on_sample = nullptr;
+  h.set_mbist_rst(true);
+  h.cycle(4);
+
+  // Outputs around the fall
+  const std::string changed = f.before.handshake_changes(f.after);
+  h.check(changed.empty(), "handshake outputs changed when the MBIST's rst_ni fell between edges: %s",
+          changed.c_str());
+  h.check(f.before.sig_valid && f.before.sig_ready && f.before.sig == want,
+          "offer at the fall: valid %d ready %d signature 0x%014llx, model 0x%014llx",
+          int(f.before.sig_valid), int(f.before.sig_ready), (unsigned long long)f.before.sig,
+          (unsigned long long)want);
+
+  // The transfer at the edge ending the fall's cycle, seen by both sides
+  const SigEvent* taken = nullptr;
+  for (size_t i = run.sig0; i < h.sig_log().size(); ++i)
+    if (h.sig_log()[i].cycle == f.cycle) taken = &h.sig_log()[i];
+  h.check(taken && taken->mem == 2 && taken->status == unsigned(e.sig_status) &&
+              taken->repair == e.sig_repair,
+          "no signature of memory 2 taken at the edge ending cycle %llu, in which rst_ni fell",
+          (unsigned long long)f.cycle);
+  h.check(next_seen && !(next_valid && next_sig == f.before.sig),
+          "the MBIST still offers the signature taken at the edge (valid %d, 0x%014llx)",
+          int(next_valid), (unsigned long long)next_sig);
+
+  // The image holds the value, and the distribution brings it to the collar
+  settle(h, "MBIST reset at the signature");
+  check_entry(h, 2, e.sig_repair, true, "MBIST reset at the signature");
+  const uint32_t hi = h.rd(Port::FUSE, freg::IMAGE + 8 * 2 + 4);
+  const uint32_t lo = h.rd(Port::FUSE, freg::IMAGE + 8 * 2);
+  const uint64_t image = (uint64_t(hi & 0xffffu) << 32) | lo;
+  h.check((hi & freg::HI_VALID) && image == canon(h, 2, e.sig_repair),
+          "image entry 2 reads %s (valid %d), offered %s", repair_text(image).c_str(),
+          int((hi & freg::HI_VALID) != 0), e.sig_repair.describe().c_str());
+  check_fuse_status(h, "MBIST reset at the signature");
+  check_image(h, true, "MBIST reset at the signature");
+  check_collars(h, image_or(h, Collars{}), "MBIST reset at the signature");
+}
+
+// Fuse controller reset alone during a distribution, with the repair output
+// held to the MBIST's ready fuse port. rst_ni falls between edges in the
+// cycle of the offer. No handshake output of either block changes before the
+// edge, and the value transferred at that edge is loaded whole into the
+// collar, whose repair a collar reset had cleared.
+CM_SYS_TEST(sys_fuse_reset_meets_distribution, 1'000'000) {
+  FusedSet fused;
+  for (unsigned m : {0u, 2u, 6u, 11u, 19u, 31u}) {
+    const MemCfg& c = h.mem(m);
+    Repair r;
+    for (unsigned k = 0; k < 2; ++k) {
+      r.row_en[k] = true;
+      r.row[k]    = 1 + h.rng().below(c.rows() - 1);
+      r.io_en[k]  = true;
+      r.io_pos[k] = 1 + h.rng().below(c.width - 1);
+    }
+    fused.push_back({m, r});
+  }
+  preload_session(h, fused);
+  power_up(h, "power-up with fused repairs");
+
+  for (unsigned id : h.present()) h.set_collar_rst(id, false);
+  h.cycle(4);
+  for (unsigned id : h.present()) h.set_collar_rst(id, true);
+  h.cycle(4);
+  check_collars(h, Collars{}, "collar resets");
+
+  const size_t rep0 = h.rep_log().size();
+  const size_t cmd0 = h.repair_log().size();
+  h.rst_low_when(Port::FUSE, [](Harness& x) { return x.rep_valid() && x.rep_ready(); });
+  h.wr(Port::FUSE, freg::CMD, freg::CMD_DISTRIBUTE);
+  const PinFall& f = h.pin_fall(Port::FUSE);
+  if (!h.check(h.wait_until([&] { return f.fired; }, 200), "no repair value offered to a ready fuse port"))
+    return;
+  h.cycle(6);
+
+  // Outputs around the fall; the macro is idle
+  const std::string changed = f.before.handshake_changes(f.after);
+  h.check(changed.empty(),
+          "handshake outputs changed when the fuse controller's rst_ni fell between edges: %s",
+          changed.c_str());
+  h.check(!f.after.read && !f.after.pulse && !f.after.pgm_en,
+          "fuse strobe, pulse or enable high after rst_ni fell");
+
+  // The transfer at that edge, and its load into the collar
+  const RepEvent* sent = nullptr;
+  for (size_t i = rep0; i < h.rep_log().size(); ++i)
+    if (h.rep_log()[i].cycle == f.cycle) sent = &h.rep_log()[i];
+  if (!h.check(sent && sent->mem == f.before.rep_mem && sent->repair.pack() == f.before.rep,
+               "no repair value transferred at the edge ending cycle %llu, in which rst_ni fell",
+               (unsigned long long)f.cycle))
+    return;
+  h.check(h.rep_log().size() == rep0 + 1, "%zu repair values transferred while rst_ni was low, expected "
+          "the one at the fall", h.rep_log().size() - rep0);
+  const unsigned m = sent->mem;
+  uint64_t want = 0;
+  for (const auto& x : fused)
+    if (x.first == m) want = canon(h, m, x.second);
+  h.check(sent->repair.pack() == want, "memory %u sent %s, fused %s", m, sent->repair.describe().c_str(),
+          repair_text(want).c_str());
+  const RepairCmd* load = nullptr;
+  for (size_t i = cmd0; i < h.repair_log().size(); ++i)
+    if (h.repair_log()[i].mem == m && h.repair_log()[i].cycle > f.cycle) load = &h.repair_log()[i];
+  h.check(load && load->cycle <= f.cycle + 5 && load->repair == sent->repair,
+          "memory %u: REPAIR of the value taken in cycle %llu not seen within 5 cycles", m,
+          (unsigned long long)f.cycle);
+  h.check(h.collar_repair(m) == sent->repair, "collar %u holds %s, the fuse port took %s", m,
+          h.collar_repair(m).describe().c_str(), sent->repair.describe().c_str());
+
+  // Release: the load sends every entry again
+  h.set_fuse_rst(true);
+  h.cycle(1);
+  h.check(h.wait_until([&] { return h.load_done_pin(); }, 2 * fuse::kLoadBudget),
+          "load_done did not rise after the fuse reset");
+  settle(h, "fuse reset in the distribution");
+  check_fuse_status(h, "fuse reset in the distribution");
+  check_image(h, true, "fuse reset in the distribution");
+  check_collars(h, image_or(h, Collars{}), "fuse reset in the distribution");
+}
+
 }  // namespace sys
 }  // namespace cm
