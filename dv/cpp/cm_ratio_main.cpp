@@ -117,6 +117,7 @@ class Sim {
   void reset() {
     top_->rst_ni = 0;
     for (unsigned i = 0; i < 6; ++i) step();
+    known_ = true;
     ctx_->gotError(false);
     ctx_->assertOn(true);
     top_->rst_ni = 1;
@@ -128,10 +129,13 @@ class Sim {
     eval();
     const bool valid = top_->exp_valid_o;
     const bool ready = top_->exp_ready_i;
-    monitor.sample(valid, ready, top_->exp_data_o, top_->exp_first_o, top_->exp_last_o);
-    if (valid && ready)
-      captured.push_back(Nibble{uint8_t(top_->exp_data_o & 0xfu), bool(top_->exp_first_o),
-                                bool(top_->exp_last_o)});
+    // The outputs are known only once the power-on reset has asserted
+    if (known_) {
+      monitor.sample(valid, ready, top_->exp_data_o, top_->exp_first_o, top_->exp_last_o);
+      if (valid && ready)
+        captured.push_back(Nibble{uint8_t(top_->exp_data_o & 0xfu), bool(top_->exp_first_o),
+                                  bool(top_->exp_last_o)});
+    }
     top_->clk_i = 1;
     eval();
     ++cycle_;
@@ -201,6 +205,7 @@ class Sim {
   Rng rng_;
   uint64_t cycle_ = 0;
   uint64_t limit_ = ~0ull;
+  bool known_ = false;
 };
 
 // =============================================================================

@@ -352,25 +352,18 @@ uint64_t Harness::power_up(unsigned low_cycles) {
 }
 
 // The pin cuts the macro's strobe, pulse and enable at once, so a sequence in
-// progress is not held to the model. A master reset with the block drops its
-// transfer. The ports work on until the internal reset asserts.
+// progress is not held to the model. The ports work on until the internal
+// reset asserts.
 void Harness::on_reset_fall() {
   ++resets_;
   pgm_active_        = false;
   pgm_closed_by_sig_ = false;
-  if (apb_state_ != ApbState::IDLE && !apb_hold_reset_) {
-    ApbResult& t  = apb_txn_[size_t(apb_cur_)];
-    t.done        = true;
-    t.reset_seen  = true;
-    t.end_cycle   = cycle_;
-    apb_state_    = ApbState::IDLE;
-    apb_cur_      = -1;
-  }
 }
 
 // At the edge that asserts the internal reset. Transfers up to that edge are
 // checked before the reset clears the predictor; values received before the
-// reset do not count after it.
+// reset do not count after it. A master reset with the block drops its
+// transfer at the same edge, and one that is not keeps it.
 void Harness::on_internal_reset() {
   std::string why;
   if (!model_.dist().advance(cycle_, &why) && predictor_errors_ < kMaxPortMessages) {
@@ -391,7 +384,16 @@ void Harness::on_internal_reset() {
   raw_until_         = 0;
   staging_           = 0;
   rep_waiting_       = false;
-  if (apb_state_ != ApbState::IDLE) apb_txn_[size_t(apb_cur_)].reset_seen = true;
+  if (apb_state_ != ApbState::IDLE && !apb_hold_reset_) {
+    ApbResult& t  = apb_txn_[size_t(apb_cur_)];
+    t.done        = true;
+    t.reset_seen  = true;
+    t.end_cycle   = cycle_ + 1;
+    apb_state_    = ApbState::IDLE;
+    apb_cur_      = -1;
+  } else if (apb_state_ != ApbState::IDLE) {
+    apb_txn_[size_t(apb_cur_)].reset_seen = true;
+  }
 }
 
 void Harness::pin_low_when(std::function<bool(Harness&)> cond, unsigned low_cycles) {

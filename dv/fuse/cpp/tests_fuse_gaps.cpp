@@ -747,12 +747,12 @@ CM_TEST(regs_timing_reset, kShort | kSmall, 100'000) {
   h.wait_quiet(50'000);
   check_reset_values("timing registers after a reset that met a write");
 
-  // A write cut by the reset in its access phase
+  // A write cut by the internal reset in its access phase, rst_ni falling in
+  // its setup cycle
   const unsigned id = h.apb_post(true, reg::T_PGM, (5u << 16) | 6u);
-  h.wait_until([&] { return h.apb_result(id).setup_cycle > 0 && !h.apb_idle(); }, 100);
-  h.cycle(1);
-  h.pin_low(2);
+  h.pin_low_when([id](Harness& x) { return x.apb_current() == int(id) && !x.apb_in_access(); }, 2);
   h.wait_until([&] { return h.apb_result(id).done; }, 100);
+  h.check(h.apb_result(id).reset_seen, "write not cut by the reset");
   h.wait_until([&] { return !h.in_reset(); }, 100);
   h.wait_quiet(50'000);
   check_reset_values("timing registers after a write cut by a reset");

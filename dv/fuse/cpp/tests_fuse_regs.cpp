@@ -359,11 +359,11 @@ CM_TEST(apb_through_reset, kShort, 100'000) {
   h.power_up();
   h.wait_quiet(20'000);
 
-  // A transfer cut by the reset is never completed; the master then drops it
+  // A transfer that the internal reset meets in its access phase is never
+  // completed; a master reset with the block then drops it
   unsigned id = h.apb_post_now(true, reg::IRQ_ENABLE, 0x3);
-  h.cycle(2);
-  h.pin_low(3);
-  h.cycle(1);
+  h.pin_low_when([id](Harness& x) { return x.apb_current() == int(id) && !x.apb_in_access(); }, 3);
+  h.cycle(4);
   h.check(h.apb_result(id).done && h.apb_result(id).reset_seen, "transfer not dropped at the reset");
   h.wait_until([&] { return !h.in_reset(); }, 100);
   h.wait_quiet(20'000);

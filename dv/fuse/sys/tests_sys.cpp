@@ -826,11 +826,12 @@ CM_SYS_TEST(sys_fuse_reset_meets_distribution, 1'000'000) {
   const size_t rep0 = h.rep_log().size();
   const size_t cmd0 = h.repair_log().size();
   h.rst_low_when(Port::FUSE, [](Harness& x) { return x.rep_valid() && x.rep_ready(); });
-  h.wr(Port::FUSE, freg::CMD, freg::CMD_DISTRIBUTE);
+  h.set_dist_req(true);
   const PinFall& f = h.pin_fall(Port::FUSE);
   if (!h.check(h.wait_until([&] { return f.fired; }, 200), "no repair value offered to a ready fuse port"))
     return;
   h.cycle(6);
+  h.set_dist_req(false);
 
   // Outputs around the fall; the macro is idle
   const std::string changed = f.before.handshake_changes(f.after);
