@@ -177,7 +177,7 @@ gate-level runs and `make formal-wide` are release checks outside CI.
 | `make coverage` | Line, branch and cover-point coverage of the MBIST and of the fuse controller, each block on its own, reported on the instrumented runs of `make test` when their data is current, and after running them otherwise |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make synth` | Synthesis and timing of the controller, a 256-bit collar and the fuse controller (`make synth-fuse` alone) |
-| `make pnr-controller`, `make pnr-collar`, `make pnr-tbus_stage`, `make pnr-fuse` | Layout of each block at both corners |
+| `make pnr-controller`, `make pnr-collar`, `make pnr-tbus_stage`, `make pnr-tbus_stage_req`, `make pnr-fuse` | Layout of each block at both corners, the bus stage return-only as the chip uses it and with its request registers |
 | `make gl-test`, `make gl-test-fuse` | The synthesized controller or fuse controller netlist in its Verilator harness (after `make synth-controller` or `make synth-fuse`) |
 | `make gl-x`, `make gl-x-fuse` | The same netlist in Icarus from unknown state, with every control output checked in and after reset |
 
@@ -215,12 +215,11 @@ repairs 7,879 of the 7,879 maps that the exhaustive allocator finds
 repairable (100.0%, target 98%), never claims a repair that leaves a failing
 cell, and matches the reference model's allocation on every map.
 
-The MBIST's synthesis and gate-level figures below were measured again on a
-clean clone of release 1.1, after its repair value type moved into
-`cm_repair_pkg`, and are the same as those of release 1.0 (`make
-synth-controller`, `make synth-collar`, `make gl-test`, `make gl-x`).
-`make pnr-controller`, `make pnr-collar` and `make pnr-tbus_stage` on the
-same clone gave the layout figures below again, unchanged.
+The synthesis and layout figures below were measured with the test bus
+budgets of interface sections 3.3 and 3.4 in `syn/cm_mbist.sdc`, which give
+the controller, each collar and each bus stage its own share of the
+return channel and of the selection and request path, and with a minimum
+input delay of 0 on every port.
 
 Synthesis on IHP SG13G2 (`make synth`, slow corner, before placement). The
 counts are the synthesized netlist's and include the buffers of synthesis,
@@ -228,8 +227,13 @@ which the flow removes at floorplan.
 
 | Block | Cells | Without buffers | Area | Target | Worst setup slack at 15.6 ns |
 |---|---|---|---|---|---|
-| Controller `cm_mbist_top` | 28,647 | 25,614 | 598,000 um2 | under 30,000 cells | +8.23 ns |
-| Collar at W = 256 | 1,057 | 725 | 15,900 um2 | under 1,500 cells | +5.11 ns |
+| Controller `cm_mbist_top` | 28,416 | 25,416 | 596,000 um2 | under 30,000 cells | +1.93 ns |
+| Collar at W = 256 | 1,057 | 725 | 15,900 um2 | under 1,500 cells | +0.39 ns |
+
+The worst setup paths before placement are the test bus budgets: in the
+controller from `tbus_rdata_i` through the comparator into its syndrome
+register (0.67 ns of its 2.6 ns), in the collar from the macro's read data
+to the return output (0.21 ns of its 0.6 ns).
 
 The controller's figures before the second area attempt were 31,901 cells
 and 723,000 um2 (`make synth` on the previous design), of which 8,739 were
@@ -244,11 +248,11 @@ latch register file. Every unit is within its guide.
 | Unit | Cells | Guide | Worst setup slack |
 |---|---|---|---|
 | Register port | 1,308 | 1,500 | +8.23 ns |
-| Sequencer with store and ROM | 3,715 | 3,800 | +9.19 ns |
-| Address and write-data generators | 1,490 | 1,700 | +10.73 ns |
-| Test bus master, comparator and expected-data generator | 6,933 | 7,000 | +10.22 ns |
-| CAM with payload store | 9,159 | 9,300 | +11.55 ns |
-| Compressor and exporter | 1,124 | 1,200 | +8.65 ns |
+| Sequencer with store and ROM | 3,715 | 3,800 | +8.74 ns |
+| Address and write-data generators | 1,483 | 1,700 | +10.75 ns |
+| Test bus master, comparator and expected-data generator | 6,880 | 7,000 | +1.93 ns |
+| CAM with payload store | 9,003 | 9,300 | +11.59 ns |
+| Compressor and exporter | 1,109 | 1,200 | +8.66 ns |
 | Analyzer with queue, and repair unit | 4,905 | 5,000 | +10.47 ns |
 
 Layout (`make pnr-<block>`, OpenROAD flow, slow and fast corners, setup
@@ -314,7 +318,7 @@ lengths by the model self-check in `make test`.
 | The same for the worst layout of the format, 49 data sessions of 41 bits | 4,651 cycles | at most 6,400 | `make test`, `gl_load_time_worst` |
 | Capture with signature valid held | 2 cycles per signature | at most 4 | `make test`, `capture_rate` |
 | Session length, all four spares used, for 1, 4 and 32 repaired memories of the chip table | 63, 162 and 1,266 bits, against 1,536 bits of the uncompressed image | fits in 2,048 | `make test`, model self-check |
-| Synthesis, slow corner, before placement | 9,224 cells (8,432 without synthesis buffers), worst setup slack +4.88 ns at 15.6 ns | under 6,000 cells | `make synth-fuse` |
+| Synthesis, slow corner, before placement | 9,668 cells (8,811 without synthesis buffers), worst setup slack +4.98 ns at 15.6 ns | under 6,000 cells | `make synth-fuse` |
 | Layout at 15.6 ns | every net routed, no router DRC violation, setup +3.51 / +5.40 ns and hold +0.47 / +0.19 ns at the slow / fast corner | every net routed, no DRC violation, no negative slack | `make pnr-fuse` |
 
 The load figures of release 1.1 are measured from the release of the reset
@@ -323,27 +327,30 @@ counted from the release of the reset before it, a few cycles earlier, and
 the load's word reads took a cycle more (design review section 11).
 
 Cells per unit of the fuse controller (`make synth-fuse`), before and after
-the second area attempt. The first column is the first measurement, before
-any area work. The attempt put the register port's timing, staging and
+the second area attempt, and now. The first column is the first measurement,
+before any area work. The attempt put the register port's timing, staging and
 address registers, the distributor's payload, the controller's pointer, end,
 job and status registers and most of the encoder's and decoder's registers
 behind clock gates, moved pass-through nets around the controller, dropped
 the decoder's word counter and shortened the encoder's length register. The
 flow's mapping moves a unit by up to a few hundred cells when any other unit
 changes, chiefly the image, whose 32 x 48 latch register file and read
-multiplexer take about 2,600 of its cells.
+multiplexer take about 2,600 of its cells. The last column is the current
+design, after the handshake gate of the top level and the program enable
+hold of the macro sequencer changed. The image's RTL did not change and its
+count rose by 503 cells.
 
-| Unit | First measurement | Release 1.1 | Worst setup slack |
-|---|---|---|---|
-| Register port | 1,091 | 941 | +6.31 ns |
-| Controller | 2,211 | 1,977 | +9.02 ns |
-| Repair image | 4,380 | 4,122 | +6.55 ns |
-| Session encoder | 871 | 743 | +7.26 ns |
-| Session decoder | 923 | 682 | +10.24 ns |
-| Macro sequencer | 597 | 608 | +9.42 ns |
-| Distributor | 197 | 133 | +7.05 ns |
-| Top level | 18 | 18 | |
-| Total | 10,288 | 9,224 | +4.88 ns |
+| Unit | First measurement | After the second attempt | Now | Worst setup slack now |
+|---|---|---|---|---|
+| Register port | 1,091 | 941 | 924 | +6.41 ns |
+| Controller | 2,211 | 1,977 | 1,946 | +9.34 ns |
+| Repair image | 4,380 | 4,122 | 4,625 | +6.41 ns |
+| Session encoder | 871 | 743 | 757 | +7.19 ns |
+| Session decoder | 923 | 682 | 685 | +10.27 ns |
+| Macro sequencer | 597 | 608 | 580 | +9.39 ns |
+| Distributor | 197 | 133 | 133 | +6.93 ns |
+| Top level | 18 | 18 | 18 | |
+| Total | 10,288 | 9,224 | 9,668 | +4.98 ns |
 
 The encoder and decoder never run at once. Holding their CRC registers, bit
 cursors and field-width lookups once in a shared datapath would save at most
@@ -367,8 +374,9 @@ pass and was stopped. The second, with the controller's layer capacity
 routes clean. Its paths into the image's latches leave 6.14 ns of the time
 that a latch allows unused at the slow corner. The timing exceptions are the
 false paths of `rst_ni`, `dist_req_i` and `fuse_supply_ok_i`, each of which
-feeds only a two-flop synchronizer or the asynchronous reset, with their
-reasons in `syn/cm_mbist.sdc`.
+feeds only two-flop synchronizers, an asynchronous reset or, for `rst_ni`,
+the gate of the fuse macro's strobe, pulse and enable, with their reasons in
+`syn/cm_mbist.sdc`.
 
 Gate-level runs of the fuse controller: `make gl-test-fuse` runs the netlist
 of `make synth-fuse` in the fuse controller's Verilator harness, rebuilt from
@@ -426,11 +434,11 @@ None of the issues below can corrupt a repair, lose or duplicate a record,
 lose a fused session, blow a fuse where it must not, or hang a run or a
 sequence.
 
-- The repair-fuse controller synthesizes to 9,224 cells against its budget
-  of under 6,000 (`make synth-fuse`) after two attempts (10,288 before the
-  second). The image alone takes 4,122, of which about 2,600 are the 32 x
-  48 latch register file and its read multiplexer that the architecture
-  places there.
+- The repair-fuse controller synthesizes to 9,668 cells against its budget
+  of under 6,000 (`make synth-fuse`). Two area attempts took it from 10,288
+  to 9,224, and the current design maps to 9,668. The image alone takes
+  4,625, of which about 2,600 are the 32 x 48 latch register file and its
+  read multiplexer that the architecture places there.
 - Two proofs of the fuse controller do not decide within their limits, the
   whole controller's range rules (`cm_fuse_top:range`, PDR, 900 s) and the
   load bound (`cm_fuse_top:load`, BMC to depth 171 at 64 fuses, 300 s). They
