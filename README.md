@@ -260,16 +260,60 @@ slack to flops, clock gate enables and outputs):
 
 | Block | Cells | Core area | Setup slack slow / fast | Hold slack slow / fast | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|
-| Controller | 32,793 | 1,316,130 um2 (52.2%) | +2.99 / +9.52 ns | +0.40 / +0.19 ns | 0 | 0 |
-| Collar at W = 256 | 2,768 | 228,386 um2 (12.1%) | +2.64 / +4.81 ns | +0.49 / +0.20 ns | 0 | 0 |
-| Bus stage with request stage | 1,760 | 127,745 um2 (28.9%) | +9.76 / +10.43 ns | +0.83 / +0.33 ns | 0 | 0 |
+| Collar at W = 256 | 2,805 | 228,386 um2 (12.7%) | +0.08 / +0.39 ns | +0.27 / +0.11 ns | 0 | 0 |
+| Bus stage, return-only (`tbus_stage`) | 1,108 | 127,745 um2 (17.4%) | +0.71 / +0.76 ns | +0.02 / +0.01 ns | 0 | 0 |
+| Bus stage with request registers (`tbus_stage_req`) | 2,309 | 127,745 um2 (36.1%) | +2.03 / +2.37 ns | +0.30 / +0.12 ns | 0 | 0 |
+
+The controller has no layout of the current design with the current
+constraints (known issues). Its last layout, of release 1.1 under port
+delays of 30% of the period and a minimum input delay of 1.5 ns, had 32,793
+cells in 1,316,130 um2 (52.2%), setup slack +2.99 / +9.52 ns, hold slack
++0.40 / +0.19 ns, every net routed and no router DRC violation.
+
+The test bus paths of each block against their budgets at the slow corner,
+as the layout check measures them, are listed below.
+
+| Block | Path | Needs | Budget |
+|---|---|---|---|
+| Collar | `ret_i` to `ret_o` | 0.49 ns | 0.6 ns |
+| Collar | `mem_rdata_i` to `ret_o` | 0.52 ns | 0.6 ns |
+| Collar | `mem_rdata_i` to `func_rdata_o` | 0.37 ns | 0.6 ns |
+| Collar | `tbus_sel_i`, `tbus_req_i` to `mem_*` | 1.83 ns | 2.0 ns |
+| Collar | `func_*` to `mem_*` | 0.60 ns | 2.0 ns |
+| Collar | Read enable register to `ret_o` | 2.80 ns | 6.6 ns |
+| Bus stage, return-only | `ret_i` to its register | 0.65 ns | 2.6 ns |
+| Bus stage, return-only | Register to `ret_o` | 0.98 ns | 6.0 ns |
+| Bus stage, return-only | `sel_i`, `req_i` to `sel_o`, `req_o` | 0.09 ns | 0.8 ns |
+| Bus stage with request registers | `ret_i` to its register | 0.58 ns | 2.6 ns |
+| Bus stage with request registers | Register to `ret_o` | 1.03 ns | 6.0 ns |
+
+The worst hold slack of each kind of path at the fast corner is listed
+below, from the same layouts and `make pnr-fuse`.
+
+| Block | Input to flop | Flop to flop | Flop to output | Input to output |
+|---|---|---|---|---|
+| Collar | +0.25 ns | +0.12 ns | +0.39 ns | +0.11 ns (`mem_rdata_i` to `func_rdata_o`) |
+| Bus stage, return-only | +0.13 ns | +0.13 ns | +0.34 ns | +0.01 ns (`req_i` to `req_o`) |
+| Bus stage with request registers | +0.12 ns | +0.13 ns | +0.36 ns | none |
+| Fuse controller | +0.24 ns | +0.19 ns | +0.59 ns | +0.93 ns (`sig_valid_i` to `sig_ready_o`) |
+
+With a minimum input delay of 0, every input that reaches a flop needs hold
+delay at the fast corner. The collar and the bus stages are laid out with a
+hold margin of 0, because their feed-throughs are timed from the clock edge
+at both ends and a margin would pad each of their 256 return bits, and the
+bus stages let the resizer add buffers up to 60% of their instances
+(`syn/cm_hold_buffers.tcl`), since each of their registered inputs takes
+one. The collar's pins of each data bit are placed side by side
+(`syn/cm_collar_pins.tcl`), which keeps the return feed-through within its
+0.6 ns.
 
 The layout cell counts include tap cells, clock tree, hold and placement
-buffers. The collar's die is set by its 1,900 pins. The controller's worst
-setup path runs from the CAM's head pointer through the payload store's read
-multiplexer into the compressor and the exporter's chunk register. Its paths
-into the payload latches borrow 0.91 ns of the time that a latch allows at
-the slow corner, and leave 6.66 ns unused. Its global route sees less
+buffers. The collar's die is set by its 1,900 pins. In the controller's
+release 1.1 layout the worst setup path ran from the CAM's head pointer
+through the payload store's read multiplexer into the compressor and the
+exporter's chunk register, and its paths into the payload latches borrowed
+0.91 ns of the time that a latch allows at the slow corner and left 6.66 ns
+unused. Its global route sees less
 capacity on Metal2 and Metal3 than the flow's default gives
 (`syn/cm_fastroute.tcl`): with the default, a first attempt on an earlier
 design still had 38,905 router violations after the first iteration, and
@@ -288,16 +332,18 @@ checks done, go, the results, the registers, the signature and every bus
 operation against the reference model: it passes (154,545 cycles, 65
 checks). `make gl-x` simulates the same netlist in Icarus with the library's
 cell models from unknown state and checks that the 12 control outputs hold
-their reset values in reset and are known after it: it passes. `GL_NETLIST`
-selects another netlist. Both runs also pass on the routed netlist of `make
-pnr-controller` (`6_final.v`), with the same cycle and check counts.
+their reset values once the internal reset is active and are known after
+it: it passes. `GL_NETLIST` selects another netlist. Both were run on the
+netlist that the synthesis step of `make pnr-controller` wrote for the
+current design. The routed netlist of the current design has not been
+simulated, since its layout has not finished (known issues).
 
 Verification of the MBIST (`make test`, `make formal`, `make formal-wide`,
 `make coverage`, `make mutants`):
 
 | Check | Result |
 |---|---|
-| Top-level tests, test table and chip table (`make test`), with the CAM and exporter checkers of the formal proofs bound into every simulation | 138 of 138 and 12 of 12 pass, no bound property fired |
+| Top-level tests, test table and chip table (`make test`), with the CAM and exporter checkers of the formal proofs bound into every simulation | 139 of 139 and 12 of 12 pass, no bound property fired |
 | Sequencer bench, model self-check, diagnosis self-check, macro model check, register header in C and C++ (`make test`) | 31 of 31 pass, 335 and 1,362 checks without a failure, 4 of 4 pass, 139 checks twice without a failure |
 | Analyzer bench (`make bira`) | 28 of 28 pass |
 | Formal (`make formal`): CAM queue, order and records at 16 entries (k-induction, unbounded), CAM reachability (BMC depth 24), exporter framing for widths up to 256 bits and progress for widths up to 128 bits (PDR, unbounded), exporter reachability (BMC depth 36), latch register file against its flop twin at 4 x 8 bits (BMC depth 40, 20 clock cycles) | 8 of 8 proved |
@@ -319,7 +365,7 @@ lengths by the model self-check in `make test`.
 | Capture with signature valid held | 2 cycles per signature | at most 4 | `make test`, `capture_rate` |
 | Session length, all four spares used, for 1, 4 and 32 repaired memories of the chip table | 63, 162 and 1,266 bits, against 1,536 bits of the uncompressed image | fits in 2,048 | `make test`, model self-check |
 | Synthesis, slow corner, before placement | 9,668 cells (8,811 without synthesis buffers), worst setup slack +4.98 ns at 15.6 ns | under 6,000 cells | `make synth-fuse` |
-| Layout at 15.6 ns | every net routed, no router DRC violation, setup +3.51 / +5.40 ns and hold +0.47 / +0.19 ns at the slow / fast corner | every net routed, no DRC violation, no negative slack | `make pnr-fuse` |
+| Layout at 15.6 ns | every net routed, no router DRC violation, setup +1.36 / +4.24 ns and hold +0.47 / +0.19 ns at the slow / fast corner | every net routed, no DRC violation, no negative slack | `make pnr-fuse` |
 
 The load figures of release 1.1 are measured from the release of the reset
 that starts the load. The figures given before it (4,185 and 4,813 cycles)
@@ -364,15 +410,17 @@ outside the block):
 
 | Block | Cells | Core area | Setup slack slow / fast | Hold slack slow / fast | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|
-| Fuse controller | 10,389 | 584,215 um2 (34.7%) | +3.51 / +5.40 ns | +0.47 / +0.19 ns | 0 | 0 |
+| Fuse controller | 11,133 | 590,790 um2 (35.6%) | +1.36 / +4.24 ns | +0.47 / +0.19 ns | 0 | 0 |
 
 The layout cell count includes tap cells, clock tree, hold and timing repair
 buffers. The first attempt, at 40% utilization with the flow's default layer
 capacity, still had about 15,000 router violations after the first routing
 pass and was stopped. The second, with the controller's layer capacity
 (`syn/cm_fastroute.tcl`), 30% utilization and a placement density of 0.45,
-routes clean. Its paths into the image's latches leave 6.14 ns of the time
-that a latch allows unused at the slow corner. The timing exceptions are the
+routes clean. Its worst setup path at the slow corner runs from the
+internal reset, which gates the repair output's ready, into the
+distributor's payload register. Its paths into the image's latches leave
+6.04 ns of the time that a latch allows unused at the slow corner. The timing exceptions are the
 false paths of `rst_ni`, `dist_req_i` and `fuse_supply_ok_i`, each of which
 feeds only two-flop synchronizers, an asynchronous reset or, for `rst_ni`,
 the gate of the fuse macro's strobe, pulse and enable, with their reasons in
@@ -386,8 +434,9 @@ checks the load and its distribution, programs one session (233 bits, 116
 pulses) and loads again, every step against the reference model. The chip
 build's load and program tests run on the netlist as well. All 7 pass.
 `make gl-x-fuse` simulates the same netlist in Icarus from unknown state:
-the macro's strobe, margin select, program enable and pulse and the other
-control outputs are known and inactive in reset and known after it (12
+the macro's strobe, program enable and pulse are low from the first cycle
+of reset, the handshakes, status, margin select and the other control
+outputs once the internal reset is active, and all are known after it (12
 outputs): it passes. Both also pass on the routed netlist of `make
 pnr-fuse` (`6_final.v`, through `GL_FUSE_NETLIST`), with the same cycle and
 check counts.
@@ -398,8 +447,8 @@ coverage`, `make mutants`):
 | Check | Result |
 |---|---|
 | Model self-check: CRC of every blank body, encode and decode round trips, loads and programs of hand-built arrays against an independent computation | 57 of 57 groups pass |
-| Top-level tests on the chip build, the short-pulse build, the test-table build and the build with an array of 256 fuses, with the formal checkers bound | 8 of 8, 56 of 56, 52 of 52 and 9 of 9 pass, no bound property fired |
-| System tests of the MBIST, the fuse controller, collars and macro models | 5 of 5 pass |
+| Top-level tests on the chip build, the short-pulse build, the test-table build and the build with an array of 256 fuses, with the formal checkers bound | 8 of 8, 59 of 59, 55 of 55 and 9 of 9 pass, no bound property fired |
+| System tests of the MBIST, the fuse controller, collars and macro models | 7 of 7 pass |
 | Register header in C and C++ | 168 checks without a failure |
 | Formal (`make formal`): macro sequencer at 64 fuses with every input and timing register free, every pulse inside a PROGRAM to a requested bit in the requester's window, with program enable held for its setup, the supply good, its exact width, and no strobe, pulse or enable in reset, together with the sequencer's own 41 assertions (k-induction, unbounded); macro sequencer reachability (cover, depth 24); whole controller reachability, a pulse and the load's end (cover, depth 70) | 3 of 3 proved (4 s, 27 s, 324 s) |
 | Whole controller at 64 fuses: every pulse only while a PROGRAM runs, inside the window of the session or filler being programmed, which lies above the append pointer and inside the array (PDR, unbounded, `cm_fuse_top:range`) | Not decided within its limit of 900 s (known issues). Before the fix of design review finding H3 it found that fault's trace in 136 s |
@@ -408,7 +457,9 @@ coverage`, `make mutants`):
 | Deliberate test bugs of the fuse controller (`make mutants`) | 27 killed, 1 proved equivalent by eqy (M35), 2 waived as equivalent with their reasons (M43, M63) |
 
 Rows M51, M54 and M56 of the mutant table left it because the area work
-rewrote their lines, and M62 to M64 were drawn for the same units.
+rewrote their lines, and M62 to M64 were drawn for the same units. Row M61
+left it when the fuse controller's handshake gate was rewritten, and M65 was
+drawn for the same unit.
 
 ### CI run time
 
@@ -433,6 +484,40 @@ of which the two undecided ones use 1,200 s of CPU time up to their limits.
 None of the issues below can corrupt a repair, lose or duplicate a record,
 lose a fused session, blow a fuse where it must not, or hang a run or a
 sequence.
+
+- The controller has no layout of the current design under the current
+  constraints. `make pnr-controller` with the test bus budgets and a
+  minimum input delay of 0 was run once and had not finished detailed
+  routing after more than two hours on a shared machine (21,075 violations
+  after the first iteration, 6,661 after the third). Its synthesis meets
+  every budget (`make synth-controller`, +1.93 ns), and `make gl-test` and
+  `make gl-x` pass on the synthesized netlist, but the routed sign-off at
+  both corners and the gate-level runs of the routed netlist are still to
+  be done.
+- The return channel's budget leaves 6.0 ns from the clock edge for a
+  macro's read data to reach its collar. The kit's own SRAM macros take
+  7.3 ns (1,024 x 64) to 9.0 ns (2,048 x 64) at the slow corner, so with
+  such macros a memory of latency 1 does not fit a segment of eight
+  collars. The chip must use faster macros for those memories or a
+  different placement of stages, with a memory table to match.
+- The gate that keeps the fuse macro's strobe, pulse and enable low until
+  the internal reset releases (design review finding K1) is checked by the
+  assertion `a_macro_quiet_in_reset` in zero-delay simulation only. The
+  short pulse that it prevents needs annotated reset-net delays, which no
+  run here has.
+- The hold time of a macro's inputs after the collar's `mem_*` outputs is
+  not checked by any block run and is left to the chip's timing (interface
+  section 3.3).
+- After power-up the handshake outputs of both blocks are undefined until
+  their internal reset first asserts, so the blocks around them must be
+  held in reset over those cycles (interface section 2, fuse interface
+  section 2.1). The harnesses count nothing before that edge.
+- The fuse harness compares load results and repair values that appear in
+  the two cycles between the reset pin's fall and the internal reset's
+  assertion against the reference model, although the fuse specification
+  (section 8.2) leaves a read cut in those cycles undefined. No test meets
+  this case on its fixed seed, but another seed could report a false
+  failure.
 
 - The repair-fuse controller synthesizes to 9,668 cells against its budget
   of under 6,000 (`make synth-fuse`). Two area attempts took it from 10,288
