@@ -450,7 +450,7 @@ coverage`, `make mutants`):
 | Top-level tests on the chip build, the short-pulse build, the test-table build and the build with an array of 256 fuses, with the formal checkers bound | 8 of 8, 59 of 59, 55 of 55 and 9 of 9 pass, no bound property fired |
 | System tests of the MBIST, the fuse controller, collars and macro models | 7 of 7 pass |
 | Register header in C and C++ | 168 checks without a failure |
-| Formal (`make formal`): macro sequencer at 64 fuses with every input and timing register free, every pulse inside a PROGRAM to a requested bit in the requester's window, with program enable held for its setup, the supply good, its exact width, and no strobe, pulse or enable in reset, together with the sequencer's own 41 assertions (k-induction, unbounded); macro sequencer reachability (cover, depth 24); whole controller reachability, a pulse and the load's end (cover, depth 70) | 3 of 3 proved (4 s, 27 s, 324 s) |
+| Formal (`make formal`): macro sequencer at 64 fuses with every input and timing register free, every pulse inside a PROGRAM to a requested bit in the requester's window, with program enable held for its setup, the supply good, its exact width, and no strobe, pulse or enable in reset, together with the sequencer's own 41 assertions (k-induction, unbounded); macro sequencer reachability (cover, depth 24); whole controller reachability, a pulse and the load's end (cover, depth 70) | 3 of 3 proved (2 s, 24 s, 238 s) |
 | Whole controller at 64 fuses: every pulse only while a PROGRAM runs, inside the window of the session or filler being programmed, which lies above the append pointer and inside the array (PDR, unbounded, `cm_fuse_top:range`) | Not decided within its limit of 900 s (known issues). Before the fix of design review finding H3 it found that fault's trace in 136 s |
 | Load bound at 64 fuses: `load_done_o` within 164 cycles of the reset release for any fuse contents (BMC, depth 171, `cm_fuse_top:load`) | Not decided within its limit of 300 s (known issues). The chip's budget of 6,400 cycles runs as an assertion in every fuse build |
 | Line, branch and cover-point coverage of the fuse controller's RTL (`make coverage`) | 100.0% lines (1,318), 100.0% branches (535), 60 of 60 cover points, with the exclusions and their reasons in `dv/coverage/exclusions.txt` (one cover point that no input sequence reaches) |
@@ -463,21 +463,15 @@ drawn for the same unit.
 
 ### CI run time
 
-`.ci/run` on a clean clone of release 1.1 with an empty HOME passed on this
-8-core machine in 1,291 s (22 minutes) of wall time, with a layout running
-beside it for part of the run. Its `make test` ran 290 of 290 runs in 293 s
-(1,616 s of CPU time). An earlier run of the same state, restricted to six
-cores (`taskset -c 2-7`) while two layouts, a proof and a second CI run
-shared the machine, took 1,920 s and failed only at one mutant row whose
-line number had moved, which was then corrected.
-
-The run restricted to two cores (`taskset -c 0,1`) was started on release
-1.1 beside those runs and stopped unfinished after 34 minutes, still
-building its models, so the two-core time of release 1.1 is not measured.
-On the state before release 1.1 the same two-core run passed in 34 minutes
-of wall time and 3,782 s of CPU time. Release 1.1 adds the fuse controller's
-instrumented builds, 19 fuse tests, a fourth fuse build and the fuse proofs,
-of which the two undecided ones use 1,200 s of CPU time up to their limits.
+`.ci/run` on a clean clone of the current state with an empty HOME passed
+on this 8-core machine in 1,883 s (31 minutes) of wall time and 7,614 s of
+CPU time, with the controller's layout running beside it the whole time.
+Its `make test` ran 299 of 299 runs in 515 s (2,004 s of CPU time), and the
+two undecided proofs used 1,200 s of CPU time up to their limits. The
+two-core time was not measured for this state. On the state before release
+1.1 a run restricted to two cores (`taskset -c 0,1`) passed in 34 minutes of
+wall time and 3,782 s of CPU time, and a two-core run of release 1.1 was
+stopped unfinished after 34 minutes beside other runs.
 
 ## Known issues
 
