@@ -260,21 +260,18 @@ slack to flops, clock gate enables and outputs):
 
 | Block | Cells | Core area | Setup slack slow / fast | Hold slack slow / fast | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|
+| Controller | 33,902 | 1,313,380 um2 (53.7%) | +0.05 / +1.59 ns | +0.43 / +0.17 ns | 0 | 0 |
 | Collar at W = 256 | 2,805 | 228,386 um2 (12.7%) | +0.08 / +0.39 ns | +0.27 / +0.11 ns | 0 | 0 |
 | Bus stage, return-only (`tbus_stage`) | 1,108 | 127,745 um2 (17.4%) | +0.71 / +0.76 ns | +0.02 / +0.01 ns | 0 | 0 |
 | Bus stage with request registers (`tbus_stage_req`) | 2,309 | 127,745 um2 (36.1%) | +2.03 / +2.37 ns | +0.30 / +0.12 ns | 0 | 0 |
-
-The controller has no layout of the current design with the current
-constraints (known issues). Its last layout, of release 1.1 under port
-delays of 30% of the period and a minimum input delay of 1.5 ns, had 32,793
-cells in 1,316,130 um2 (52.2%), setup slack +2.99 / +9.52 ns, hold slack
-+0.40 / +0.19 ns, every net routed and no router DRC violation.
 
 The test bus paths of each block against their budgets at the slow corner,
 as the layout check measures them, are listed below.
 
 | Block | Path | Needs | Budget |
 |---|---|---|---|
+| Controller | `tbus_rdata_i` to its registers | 2.55 ns | 2.6 ns |
+| Controller | Registers to `tbus_sel_o`, `tbus_req_o` | 1.89 ns | 3.0 ns |
 | Collar | `ret_i` to `ret_o` | 0.49 ns | 0.6 ns |
 | Collar | `mem_rdata_i` to `ret_o` | 0.52 ns | 0.6 ns |
 | Collar | `mem_rdata_i` to `func_rdata_o` | 0.37 ns | 0.6 ns |
@@ -292,13 +289,16 @@ below, from the same layouts and `make pnr-fuse`.
 
 | Block | Input to flop | Flop to flop | Flop to output | Input to output |
 |---|---|---|---|---|
+| Controller | +0.37 ns | +0.17 ns | +0.77 ns | none |
 | Collar | +0.25 ns | +0.12 ns | +0.39 ns | +0.11 ns (`mem_rdata_i` to `func_rdata_o`) |
 | Bus stage, return-only | +0.13 ns | +0.13 ns | +0.34 ns | +0.01 ns (`req_i` to `req_o`) |
 | Bus stage with request registers | +0.12 ns | +0.13 ns | +0.36 ns | none |
 | Fuse controller | +0.24 ns | +0.19 ns | +0.59 ns | +0.93 ns (`sig_valid_i` to `sig_ready_o`) |
 
 With a minimum input delay of 0, every input that reaches a flop needs hold
-delay at the fast corner. The collar and the bus stages are laid out with a
+delay at the fast corner. In the controller the hold buffers on
+`tbus_rdata_i` take most of its 2.6 ns, so its worst setup path at the slow
+corner runs from `tbus_rdata_i` into the comparator's syndrome register. The collar and the bus stages are laid out with a
 hold margin of 0, because their feed-throughs are timed from the clock edge
 at both ends and a margin would pad each of their 256 return bits, and the
 bus stages let the resizer add buffers up to 60% of their instances
@@ -308,12 +308,9 @@ one. The collar's pins of each data bit are placed side by side
 0.6 ns.
 
 The layout cell counts include tap cells, clock tree, hold and placement
-buffers. The collar's die is set by its 1,900 pins. In the controller's
-release 1.1 layout the worst setup path ran from the CAM's head pointer
-through the payload store's read multiplexer into the compressor and the
-exporter's chunk register, and its paths into the payload latches borrowed
-0.91 ns of the time that a latch allows at the slow corner and left 6.66 ns
-unused. Its global route sees less
+buffers. The collar's die is set by its 1,900 pins. The controller's paths
+into the payload latches borrow 0.96 ns of the time that a latch allows at
+the slow corner and leave 6.65 ns unused. Its global route sees less
 capacity on Metal2 and Metal3 than the flow's default gives
 (`syn/cm_fastroute.tcl`): with the default, a first attempt on an earlier
 design still had 38,905 router violations after the first iteration, and
@@ -333,10 +330,9 @@ operation against the reference model: it passes (154,545 cycles, 65
 checks). `make gl-x` simulates the same netlist in Icarus with the library's
 cell models from unknown state and checks that the 12 control outputs hold
 their reset values once the internal reset is active and are known after
-it: it passes. `GL_NETLIST` selects another netlist. Both were run on the
-netlist that the synthesis step of `make pnr-controller` wrote for the
-current design. The routed netlist of the current design has not been
-simulated, since its layout has not finished (known issues).
+it: it passes. `GL_NETLIST` selects another netlist. Both runs also pass
+on the routed netlist of `make pnr-controller` (`6_final.v`), with the same
+cycle and check counts.
 
 Verification of the MBIST (`make test`, `make formal`, `make formal-wide`,
 `make coverage`, `make mutants`):
@@ -479,15 +475,6 @@ None of the issues below can corrupt a repair, lose or duplicate a record,
 lose a fused session, blow a fuse where it must not, or hang a run or a
 sequence.
 
-- The controller has no layout of the current design under the current
-  constraints. `make pnr-controller` with the test bus budgets and a
-  minimum input delay of 0 was run once and had not finished detailed
-  routing after more than two hours on a shared machine (21,075 violations
-  after the first iteration, 6,661 after the third). Its synthesis meets
-  every budget (`make synth-controller`, +1.93 ns), and `make gl-test` and
-  `make gl-x` pass on the synthesized netlist, but the routed sign-off at
-  both corners and the gate-level runs of the routed netlist are still to
-  be done.
 - The return channel's budget leaves 6.0 ns from the clock edge for a
   macro's read data to reach its collar. The kit's own SRAM macros take
   7.3 ns (1,024 x 64) to 9.0 ns (2,048 x 64) at the slow corner, so with
