@@ -298,10 +298,10 @@ below, from the same layouts and `make pnr-fuse`.
 With a minimum input delay of 0, every input that reaches a flop needs hold
 delay at the fast corner. In the controller the hold buffers on
 `tbus_rdata_i` take most of its 2.6 ns, so its worst setup path at the slow
-corner runs from `tbus_rdata_i` into the comparator's syndrome register. The collar and the bus stages are laid out with a
-hold margin of 0, because their feed-throughs are timed from the clock edge
-at both ends and a margin would pad each of their 256 return bits, and the
-bus stages let the resizer add buffers up to 60% of their instances
+corner runs from `tbus_rdata_i` into the comparator's syndrome register.
+The collar and the bus stages are laid out with a hold margin of 0, because
+their feed-throughs are timed from the clock edge at both ends and a margin
+would pad each of their 256 return bits, and the bus stages let the resizer add buffers up to 60% of their instances
 (`syn/cm_hold_buffers.tcl`), since each of their registered inputs takes
 one. The collar's pins of each data bit are placed side by side
 (`syn/cm_collar_pins.tcl`), which keeps the return feed-through within its
