@@ -267,15 +267,10 @@ PortSnapshot Harness::snapshot() const {
 
 std::string PortSnapshot::handshake_changes(const PortSnapshot& o) const {
   std::string s;
-  auto one = [&s](bool a, bool b, const char* name) {
-    if (a == b) return;
-    s += std::string(s.empty() ? "" : ", ") + name + " " + std::to_string(int(a)) + " -> " +
-         std::to_string(int(b));
-  };
-  one(pready, o.pready, "pready_o");
-  one(fuse_ready, o.fuse_ready, "fuse_ready_o");
-  one(sig_valid, o.sig_valid, "sig_valid_o");
-  one(exp_valid, o.exp_valid, "exp_valid_o");
+  note_change(s, pready, o.pready, "pready_o");
+  note_change(s, fuse_ready, o.fuse_ready, "fuse_ready_o");
+  note_change(s, sig_valid, o.sig_valid, "sig_valid_o");
+  note_change(s, exp_valid, o.exp_valid, "exp_valid_o");
   return s;
 }
 

@@ -166,14 +166,7 @@ struct PortSnapshot {
   std::string handshake_changes(const PortSnapshot& other) const;
 };
 
-// A fall of rst_ni between two edges, with the outputs just before and just
-// after it in the same cycle
-struct PinFall {
-  bool         fired = false;
-  uint64_t     cycle = 0;
-  PortSnapshot before;
-  PortSnapshot after;
-};
+using PinFall = cm::PinFallOf<PortSnapshot>;
 
 struct FuseTxn {
   unsigned mem = 0;

@@ -91,6 +91,26 @@ inline bool HarnessBase::expect_eq(uint64_t seen, uint64_t expected, const char*
                (unsigned long long)seen, (unsigned long long)expected);
 }
 
+// =============================================================================
+// Reset pin falls between edges
+// =============================================================================
+// A fall of a block's rst_ni between two edges, with the outputs just before
+// and just after it in the same cycle
+template <typename Snapshot>
+struct PinFallOf {
+  bool     fired = false;
+  uint64_t cycle = 0;
+  Snapshot before;
+  Snapshot after;
+};
+
+// Adds "name a -> b" to a list of outputs when the two values differ
+inline void note_change(std::string& list, bool before, bool after, const char* name) {
+  if (before == after) return;
+  list += std::string(list.empty() ? "" : ", ") + name + " " + std::to_string(int(before)) +
+          " -> " + std::to_string(int(after));
+}
+
 namespace runner {
 
 // =============================================================================

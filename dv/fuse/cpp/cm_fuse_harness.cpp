@@ -436,17 +436,12 @@ PortSnapshot Harness::snapshot() const {
 
 std::string PortSnapshot::handshake_changes(const PortSnapshot& o) const {
   std::string s;
-  auto one = [&s](bool a, bool b, const char* name) {
-    if (a == b) return;
-    s += std::string(s.empty() ? "" : ", ") + name + " " + std::to_string(int(a)) + " -> " +
-         std::to_string(int(b));
-  };
-  one(pready, o.pready, "pready_o");
-  one(irq, o.irq, "irq_o");
-  one(sig_ready, o.sig_ready, "sig_ready_o");
-  one(rep_valid, o.rep_valid, "rep_valid_o");
-  one(load_done, o.load_done, "load_done_o");
-  one(load_ok, o.load_ok, "load_ok_o");
+  note_change(s, pready, o.pready, "pready_o");
+  note_change(s, irq, o.irq, "irq_o");
+  note_change(s, sig_ready, o.sig_ready, "sig_ready_o");
+  note_change(s, rep_valid, o.rep_valid, "rep_valid_o");
+  note_change(s, load_done, o.load_done, "load_done_o");
+  note_change(s, load_ok, o.load_ok, "load_ok_o");
   return s;
 }
 

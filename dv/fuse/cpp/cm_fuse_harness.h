@@ -140,14 +140,7 @@ struct PortSnapshot {
   std::string describe() const;
 };
 
-// A fall of rst_ni between two edges, with the outputs just before and just
-// after it in the same cycle
-struct PinFall {
-  bool         fired = false;
-  uint64_t     cycle = 0;
-  PortSnapshot before;
-  PortSnapshot after;
-};
+using PinFall = cm::PinFallOf<PortSnapshot>;
 
 // What a PROGRAM did on the macro against the model's prediction
 struct ProgramCheck {

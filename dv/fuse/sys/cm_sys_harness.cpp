@@ -315,21 +315,16 @@ PortSnapshot Harness::snapshot() const {
 
 std::string PortSnapshot::handshake_changes(const PortSnapshot& o) const {
   std::string s;
-  auto one = [&s](bool a, bool b, const char* name) {
-    if (a == b) return;
-    s += std::string(s.empty() ? "" : ", ") + name + " " + std::to_string(int(a)) + " -> " +
-         std::to_string(int(b));
-  };
-  one(mbist_pready, o.mbist_pready, "MBIST pready_o");
-  one(fuse_ready, o.fuse_ready, "MBIST fuse_ready_o");
-  one(sig_valid, o.sig_valid, "MBIST sig_valid_o");
-  one(exp_valid, o.exp_valid, "MBIST exp_valid_o");
-  one(fuse_pready, o.fuse_pready, "fuse pready_o");
-  one(fuse_irq, o.fuse_irq, "fuse irq_o");
-  one(sig_ready, o.sig_ready, "fuse sig_ready_o");
-  one(rep_valid, o.rep_valid, "fuse rep_valid_o");
-  one(load_done, o.load_done, "fuse load_done_o");
-  one(load_ok, o.load_ok, "fuse load_ok_o");
+  note_change(s, mbist_pready, o.mbist_pready, "MBIST pready_o");
+  note_change(s, fuse_ready, o.fuse_ready, "MBIST fuse_ready_o");
+  note_change(s, sig_valid, o.sig_valid, "MBIST sig_valid_o");
+  note_change(s, exp_valid, o.exp_valid, "MBIST exp_valid_o");
+  note_change(s, fuse_pready, o.fuse_pready, "fuse pready_o");
+  note_change(s, fuse_irq, o.fuse_irq, "fuse irq_o");
+  note_change(s, sig_ready, o.sig_ready, "fuse sig_ready_o");
+  note_change(s, rep_valid, o.rep_valid, "fuse rep_valid_o");
+  note_change(s, load_done, o.load_done, "fuse load_done_o");
+  note_change(s, load_ok, o.load_ok, "fuse load_ok_o");
   return s;
 }
 
