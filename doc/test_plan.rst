@@ -15,7 +15,9 @@ The harness drives the clock, both resets in either clock phase, an APB
 master with random gaps and PPROT, the start pin, the fuse port, functional
 traffic, and export and signature receivers at set ready rates. It can also
 drop the reset input between edges in the cycle in which a given condition
-holds, and keep the outputs just before and just after the fall. In each
+holds, and keep the outputs just before and just after the fall. Its APB
+master can be reset with the controller, and then leaves its transfer in the
+cycle in which the input falls and starts nothing while it is low. In each
 cycle it checks the APB wait state, the handshake outputs while the internal
 reset is active, the selection, the collar macro ports and the return
 channel against its models, and any assertion fails the test. The macro model injects stuck-at, transition,
@@ -247,6 +249,11 @@ S10.1 Ports quiet in reset                     harness check in each test, reset
 S10.1 Handshakes unchanged until the next edge reset_apb_between_edges (input falling between edges in the setup, first and
                                                second access cycle of a read, idle and in a run),
                                                sys_mbist_reset_meets_signature
+I6.1  Master reset with the controller         reset_apb_master_drops (master leaving a PAUSE_LEN write or a STATUS read in
+                                               the setup, first or second access cycle as the input falls, at the cycle
+                                               start and between edges, idle and in a run, followed by the reset values and
+                                               a run, and a write set up as the input rises ending one cycle after the
+                                               release)
 S10.1 Reset during export cuts the group       diag_reset_during_export, reset_held_export_nibble
 S10.1 Analyzer reset in mid-traffic            bira:reset_mid_traffic, bira:reset_with_signature_pending
 I2    Start pin held high through reset        reset_start_pin_held

@@ -173,7 +173,10 @@ void Harness::low_phase() {
   // Resets
   if (pending_rst_ >= 0 && !pending_rst_high_) {
     const bool v = pending_rst_ != 0;
-    if (rst_in_ && !v) ret_dontcare_until_ = cycle_ + kReturnSettle;
+    if (rst_in_ && !v) {
+      ret_dontcare_until_ = cycle_ + kReturnSettle;
+      if (apb_with_rst_) apb_master_reset();
+    }
     rst_in_       = v;
     top_->rst_ni  = v;
     pending_rst_  = -1;
@@ -249,6 +252,7 @@ void Harness::fall_between_edges() {
   rst_in_          = false;
   top_->rst_ni     = 0;
   ret_dontcare_until_ = cycle_ + kReturnSettle;
+  if (apb_with_rst_) apb_master_reset();
   eval();
   pin_fall_.after = snapshot();
 }
@@ -406,7 +410,10 @@ void Harness::high_phase() {
   bool changed = false;
   if (pending_rst_ >= 0 && pending_rst_high_) {
     const bool v = pending_rst_ != 0;
-    if (rst_in_ && !v) ret_dontcare_until_ = cycle_ + kReturnSettle;
+    if (rst_in_ && !v) {
+      ret_dontcare_until_ = cycle_ + kReturnSettle;
+      if (apb_with_rst_) apb_master_reset();
+    }
     rst_in_       = v;
     top_->rst_ni  = v;
     pending_rst_  = -1;
@@ -560,12 +567,26 @@ void Harness::apb_cancel() {
   apb_gap_left_ = 0;
 }
 
+// The transfer in progress and the queue are lost, and the master leaves the
+// bus at once, without waiting for the next edge
+void Harness::apb_master_reset() {
+  if (apb_cur_ >= 0) apb_queue_.push_front(unsigned(apb_cur_));
+  for (unsigned id : apb_queue_) {
+    apb_txn_[id].dropped    = true;
+    apb_txn_[id].drop_cycle = cycle_;
+  }
+  apb_cancel();
+  top_->psel_i    = 0;
+  top_->penable_i = 0;
+}
+
 void Harness::apb_drive() {
+  const bool master_in_reset = apb_with_rst_ && !rst_in_;
   switch (apb_state_) {
     case ApbState::IDLE:
       if (apb_gap_left_ > 0) {
         --apb_gap_left_;
-      } else if (!apb_queue_.empty()) {
+      } else if (!apb_queue_.empty() && !master_in_reset) {
         apb_cur_ = int(apb_queue_.front());
         apb_queue_.pop_front();
         apb_state_ = ApbState::SETUP;
@@ -632,25 +653,31 @@ void Harness::apb_sample() {
 
 ApbResult Harness::apb_read(uint32_t addr) {
   const unsigned id = apb_post(false, addr);
-  while (!apb_txn_[id].done) cycle();
+  wait_apb(id);
   return apb_txn_[id];
 }
 
 ApbResult Harness::apb_write(uint32_t addr, uint32_t data, unsigned strb) {
   const unsigned id = apb_post(true, addr, data, strb);
-  while (!apb_txn_[id].done) cycle();
+  wait_apb(id);
   return apb_txn_[id];
 }
 
 uint32_t Harness::rd(uint32_t addr) {
   const ApbResult r = apb_read(addr);
-  check(!r.err, "read of 0x%03x ended with PSLVERR", addr);
+  if (r.dropped)
+    error("read of 0x%03x dropped by the master's reset", addr);
+  else
+    check(!r.err, "read of 0x%03x ended with PSLVERR", addr);
   return r.rdata;
 }
 
 void Harness::wr(uint32_t addr, uint32_t data) {
   const ApbResult r = apb_write(addr, data);
-  check(!r.err, "write of 0x%08x to 0x%03x ended with PSLVERR", data, addr);
+  if (r.dropped)
+    error("write of 0x%08x to 0x%03x dropped by the master's reset", data, addr);
+  else
+    check(!r.err, "write of 0x%08x to 0x%03x ended with PSLVERR", data, addr);
 }
 
 // =============================================================================
@@ -818,7 +845,7 @@ unsigned Harness::apb_post_ending_at(uint64_t end_cycle, bool write, uint32_t ad
 }
 
 void Harness::wait_apb(unsigned id) {
-  while (!apb_txn_.at(id).done) cycle();
+  while (!apb_txn_.at(id).done && !apb_txn_[id].dropped) cycle();
 }
 
 std::vector<uint32_t> march_c_program() {

@@ -138,6 +138,8 @@ struct ApbResult {
   unsigned access_cycles = 0;
   uint64_t setup_cycle   = 0;
   uint64_t end_cycle     = 0;   // cycle that ends with the completing edge
+  bool     dropped       = false;
+  uint64_t drop_cycle    = 0;   // cycle in which the master left it
 };
 
 struct ExpBeat {
@@ -234,6 +236,10 @@ class Harness : public HarnessBase {
   void wr(uint32_t addr, uint32_t data);            // write, check no PSLVERR
   void apb_gap(unsigned lo, unsigned hi) { gap_lo_ = lo; gap_hi_ = hi; }
   unsigned apb_bad_waits() const { return apb_bad_waits_; }
+  // Master reset with the controller: a fall of rst_ni drops the transfer in
+  // progress and the queue before the next edge, and nothing starts while the
+  // input is low
+  void apb_reset_with_controller(bool on) { apb_with_rst_ = on; }
 
   // Pins
   void set_start_pin(bool v) { start_pin_ = v; }
@@ -350,6 +356,7 @@ class Harness : public HarnessBase {
   void capture_sel();
   void apb_drive();
   void apb_sample();
+  void apb_master_reset();
   void check_sim_errors();
   void drop_pending_returns();
   void fall_between_edges();
@@ -395,6 +402,7 @@ class Harness : public HarnessBase {
   unsigned apb_prot_ = 0;
   uint32_t apb_noise_ = 0;
   unsigned apb_bad_waits_ = 0;
+  bool apb_with_rst_ = false;
 
   // Pins, fuse, functional ports, sinks
   bool start_pin_ = false;

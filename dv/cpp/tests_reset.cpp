@@ -4,8 +4,11 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <string>
 #include <vector>
 
+#include "../../sw/cm_mbist_regs.h"
+#include "Vcm_tb_top.h"
 #include "cm_harness.h"
 
 using namespace cm;
@@ -371,6 +374,214 @@ CM_TEST(reset_apb_between_edges, kTestTable, 600000) {
   h.configure(0, 1u << 0);
   h.start_measured();
   h.check(h.wait_run_end(h.run_cycles_bound(1)) != 0 && h.go_pin(), "run after the resets failed");
+}
+
+// =============================================================================
+// APB master reset with the controller
+// =============================================================================
+namespace {
+
+struct MapReset {
+  uint32_t    addr;
+  std::string name;
+  uint32_t    value;
+};
+
+// Reset values of the register map, as the register header gives them
+std::vector<MapReset> map_reset_values(const Harness& h) {
+  std::vector<MapReset> v = {
+      {CM_MBIST_CTRL_OFFSET,       "CTRL",       CM_MBIST_CTRL_RESET},
+      {CM_MBIST_CMD_OFFSET,        "CMD",        0},
+      {CM_MBIST_MEM_EN_OFFSET,     "MEM_EN",     present_mask(h.table())},
+      {CM_MBIST_PAUSE_LEN_OFFSET,  "PAUSE_LEN",  CM_MBIST_PAUSE_LEN_RESET},
+      {CM_MBIST_STATUS_OFFSET,     "STATUS",     CM_MBIST_STATUS_RESET},
+      {CM_MBIST_ERROR_OFFSET,      "ERROR",      CM_MBIST_ERROR_RESET},
+      {CM_MBIST_IRQ_EN_OFFSET,     "IRQ_EN",     CM_MBIST_IRQ_EN_RESET},
+      {CM_MBIST_IRQ_STATUS_OFFSET, "IRQ_STATUS", CM_MBIST_IRQ_STATUS_RESET},
+      {CM_MBIST_RESULT0_OFFSET,    "RESULT0",    0},
+      {CM_MBIST_RESULT1_OFFSET,    "RESULT1",    0},
+      {CM_MBIST_SIG0_OFFSET,       "SIG0",       0},
+      {CM_MBIST_SIG1_OFFSET,       "SIG1",       0},
+      {CM_MBIST_SPARE_OFFSET,      "SPARE",      0},
+      {CM_MBIST_FAIL_CNT_OFFSET,   "FAIL_CNT",   0},
+      {CM_MBIST_REC_CNT_OFFSET,    "REC_CNT",    0},
+      {CM_MBIST_PART_CNT_OFFSET,   "PART_CNT",   0},
+      {CM_MBIST_GRP_CNT_OFFSET,    "GRP_CNT",    0},
+      {CM_MBIST_ID_OFFSET,         "ID",         CM_MBIST_ID_VALUE},
+  };
+  for (unsigned i = 0; i < CM_MBIST_UCODE_DEPTH; ++i)
+    v.push_back({CM_MBIST_UCODE_WORD_OFFSET(i), "UCODE[" + std::to_string(i) + "]", 0});
+  return v;
+}
+
+// Every register against the map; PAUSE_LEN against written when given
+void check_map_reset(Harness& h, const std::string& what, int64_t written = -1) {
+  for (MapReset e : map_reset_values(h)) {
+    if (written >= 0 && e.addr == CM_MBIST_PAUSE_LEN_OFFSET) e.value = uint32_t(written);
+    const ApbResult r = h.apb_read(e.addr);
+    h.check(!r.dropped && !r.err && r.rdata == e.value,
+            "%s: %s reads 0x%08x (PSLVERR %d, dropped %d), expected 0x%08x", what.c_str(),
+            e.name.c_str(), r.rdata, int(r.err), int(r.dropped), e.value);
+  }
+}
+
+// A run of memory 0 that must end with GO. It leaves CTRL, MEM_EN,
+// PAUSE_LEN, IRQ_EN, a store word, STATUS, RESULT0 and IRQ_STATUS away from
+// their reset values for the next reset to clear.
+void short_run(Harness& h, const std::string& what) {
+  h.configure(reg::CTRL_SPARE_EN, 1u << 0, 0x0000'0200);
+  h.wr(reg::IRQ_EN, reg::IRQ_DONE);
+  h.wr(reg::UCODE + 4 * 17, uc_write(true));
+  h.start_measured();
+  const bool ended = h.wait_run_end(h.run_cycles_bound(1u << 0)) != 0;
+  h.cycle(2);
+  const uint32_t status = h.rd(reg::STATUS);
+  const uint32_t result = h.rd(reg::RESULT0) & 3u;
+  h.check(ended && h.go_pin() && (status & 0xfu) == (reg::ST_DONE | reg::ST_GO) &&
+              result == unsigned(Result::PASS),
+          "%s: run ended %d, go %d, STATUS 0x%08x, memory 0 result %u", what.c_str(), int(ended),
+          int(h.go_pin()), status, result);
+}
+
+}  // namespace
+
+// The master is reset by rst_ni. It leaves a PAUSE_LEN write or a STATUS read
+// in the setup, first or second access cycle, in the cycle in which the
+// input falls, at the start of that cycle or between edges, idle and in a
+// run. The register port is still out of reset for the next edge or two and
+// must take the master leaving without an error. Every register then reads
+// its reset value and a run passes.
+CM_TEST(reset_apb_master_drops, kTestTable, 2'000'000) {
+  static const char* const cycle_name[] = {"setup", "first access", "second access"};
+  const uint32_t dropped_write = 0x00AB'CDEF;
+  h.apb_reset_with_controller(true);
+  short_run(h, "run before the resets");
+
+  for (unsigned v = 0; v < 24; ++v) {
+    const unsigned phase = v % 3;
+    const bool between   = (v / 3) % 2 == 1;
+    const bool write     = (v / 6) % 2 == 1;
+    const bool running   = v >= 12;
+    char label[160];
+    std::snprintf(label, sizeof label, "%s, pin falls %s of the %s cycle, %s",
+                  write ? "PAUSE_LEN write" : "STATUS read",
+                  between ? "between the edges" : "at the start", cycle_name[phase],
+                  running ? "during a run" : "idle");
+    const std::string what = label;
+    h.note("%s", label);
+
+    if (running) {
+      h.configure(0, 1u << 2);
+      h.start_measured();
+      h.cycle(300);
+      h.check(!h.done_pin() && h.bus_sel().test_en, "%s: run not in progress", label);
+    }
+    // Idle with the last gap drawn run out, so the setup cycle is known
+    h.apb_gap(0, 0);
+    h.check(h.wait_until([&h] { return h.apb_idle(); }, 64), "%s: APB master busy", label);
+    h.cycle(4);
+
+    // Master on the bus while the pin is low
+    unsigned held_in_reset = 0;
+    h.on_sample = [&held_in_reset](Harness& x) {
+      if (!x.rst_in() && (x.top()->psel_i || x.top()->penable_i)) ++held_in_reset;
+    };
+
+    // Fall and hold
+    const uint64_t setup = h.now() + 2;
+    const uint64_t fall  = setup + phase;
+    const uint64_t rise  = fall + 2 + h.rng().below(3);
+    unsigned id = ~0u;
+    if (between)
+      h.rst_low_when([&id, phase](Harness& x) {
+        if (id == ~0u || x.apb_current() != int(id)) return false;
+        return phase == 0 ? x.apb_in_setup()
+                          : x.apb_in_access() && x.apb_result(id).access_cycles == phase;
+      });
+    while (h.now() < rise) {
+      if (h.now() == setup)
+        id = write ? h.apb_post(true, reg::PAUSE_LEN, dropped_write) : h.apb_post(false, reg::STATUS);
+      if (!between && h.now() == fall) h.set_rst(false);
+      h.cycle();
+    }
+    const PinFall pin = h.pin_fall();
+    if (between && !pin.fired) h.rst_low_when(nullptr);
+    const uint64_t first = release_controller_reset(h);
+    h.on_sample = nullptr;
+
+    if (between)
+      h.check(pin.fired && pin.cycle == fall,
+              "%s: pin fell between edges %d in cycle %llu, expected %llu", label,
+              int(pin.fired), (unsigned long long)pin.cycle, (unsigned long long)fall);
+    const ApbResult r = h.apb_result(id);
+    if (between || phase > 0)
+      h.check(r.setup_cycle == setup, "%s: set up in cycle %llu, expected %llu", label,
+              (unsigned long long)r.setup_cycle, (unsigned long long)setup);
+    h.check(r.dropped && !r.done && r.drop_cycle == fall,
+            "%s: transfer dropped %d in cycle %llu, done %d, expected dropped in %llu", label,
+            int(r.dropped), (unsigned long long)r.drop_cycle, int(r.done),
+            (unsigned long long)fall);
+    h.expect_eq(held_in_reset, 0, (what + ": edges with PSEL or PENABLE and the pin low").c_str());
+    h.check(h.now() == first && !h.internal_reset(), "%s: timing slip", label);
+
+    check_map_reset(h, what);
+    short_run(h, what + ", run after the reset");
+  }
+
+  // A master out of its reset posts while the internal reset is still
+  // active, set up in the cycle the pin rises or in the next. It holds PSEL
+  // and PENABLE over the release edge, or sets up at it, and in both cases
+  // its first access cycle is the first cycle after the release, so it ends
+  // one cycle later.
+  for (unsigned k = 0; k < 2; ++k) {
+    char label[128];
+    std::snprintf(label, sizeof label, "PAUSE_LEN write set up %s the pin rises",
+                  k == 0 ? "in the cycle" : "one cycle after");
+    const std::string what = label;
+    h.note("%s", label);
+    h.apb_gap(0, 0);
+    h.check(h.wait_until([&h] { return h.apb_idle(); }, 64), "%s: APB master busy", label);
+    h.cycle(4);
+
+    // An ID read completes, and a STATUS read queued behind it is lost to a
+    // fall just after that edge, before its setup cycle
+    const uint64_t setup = h.now();
+    const uint64_t fall  = setup + 3;
+    const uint64_t rise  = fall + 2 + h.rng().below(3);
+    const unsigned done = h.apb_post(false, reg::ID);
+    const unsigned lost = h.apb_post(false, reg::STATUS);
+    while (h.now() < rise) {
+      if (h.now() + 1 == fall) h.set_rst(false, true);
+      h.cycle();
+    }
+    const ApbResult d = h.apb_result(done);
+    const ApbResult l = h.apb_result(lost);
+    h.check(d.done && d.end_cycle == fall - 1 && d.rdata == CM_MBIST_ID_VALUE,
+            "%s: ID read before the fall ended %d in cycle %llu with 0x%08x", label, int(d.done),
+            (unsigned long long)d.end_cycle, d.rdata);
+    h.check(l.dropped && !l.done && l.setup_cycle == 0 && l.drop_cycle == fall,
+            "%s: queued read not dropped before its setup cycle %llu", label,
+            (unsigned long long)fall);
+
+    const uint32_t value = 0x0000'0300 + k;
+    h.set_rst(true);
+    unsigned posted = ~0u;
+    if (k == 0) posted = h.apb_post(true, reg::PAUSE_LEN, value);
+    h.cycle();
+    if (k == 1) posted = h.apb_post(true, reg::PAUSE_LEN, value);
+    const uint64_t first = rise + 2;
+    h.wait_apb(posted);
+    const ApbResult p = h.apb_result(posted);
+    h.check(p.done && !p.err && !p.dropped && p.setup_cycle == rise + k &&
+                p.end_cycle == first + 1,
+            "%s: set up in %llu, ended in %llu (done %d, PSLVERR %d), expected %llu with the "
+            "release before cycle %llu",
+            label, (unsigned long long)p.setup_cycle, (unsigned long long)p.end_cycle,
+            int(p.done), int(p.err), (unsigned long long)(first + 1), (unsigned long long)first);
+
+    check_map_reset(h, what, value);
+    short_run(h, what + ", run after the reset");
+  }
 }
 
 CM_TEST(reset_during_repair_load, kTestTable, 200000) {
