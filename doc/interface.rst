@@ -359,12 +359,14 @@ controller is busy from cycle t + 1 to the run's last cycle, both included,
 and idle otherwise, also while a fuse value is being sent. Address bits 1:0
 are ignored. A transfer still in progress when the internal reset asserts
 is never completed, and a master that is not reset with the controller must
-start it again after the reset. A master that still holds PSEL and PENABLE
-when the internal reset releases is seen as a new transfer whose first
-access cycle is the first cycle after the release, so it gets its wait
-state and completes. Write strobes apply per byte. An access ends with
-PSLVERR, and changes nothing, when it meets one of the cases below, and a
-read that ends with PSLVERR returns zero.
+start it again after the reset. A master that is reset by ``rst_ni`` may
+leave its transfer in the cycle in which ``rst_ni`` falls or in any later
+cycle. A master that still holds PSEL and PENABLE when the internal reset
+releases is seen as a new transfer whose first access cycle is the first
+cycle after the release, so it gets its wait state and completes. Write
+strobes apply per byte. An access ends with PSLVERR, and changes nothing,
+when it meets one of the cases below, and a read that ends with PSLVERR
+returns zero.
 
 * The address is not in the map.
 * A write to a read-only register.

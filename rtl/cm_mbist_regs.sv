@@ -14,6 +14,8 @@ module cm_mbist_regs
     // The only synchronous use is the disable condition of the assertions.
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
+    // Reset pin, read by the APB assertions only
+    input logic rst_pin_ni,
 
     // APB4 slave
     input  logic              psel_i,
@@ -483,20 +485,22 @@ module cm_mbist_regs
   `CM_STATIC_ASSERT(s_lane0_fields, IRQ_W <= CTRL_W && CTRL_W <= BYTE_W)
   `CM_STATIC_ASSERT(s_lanes_whole, NUM_MEMS % BYTE_W == 0 && PAUSE_W % BYTE_W == 0)
 
-  // APB master
-  `CM_ASSERT(a_apb_enable_with_select, penable_i |-> psel_i, clk_i, rst_ni)
+  // APB master, off from the pin's fall, because a master reset by the same
+  // pin may leave its transfer before the internal reset asserts
+  `CM_ASSERT(a_apb_enable_with_select, penable_i |-> psel_i, clk_i, rst_ni && rst_pin_ni)
   `CM_ASSERT(a_apb_setup_first, psel_i && $rose(penable_i) |-> $past(psel_i && !penable_i), clk_i,
-             rst_ni)
+             rst_ni && rst_pin_ni)
   `CM_ASSERT(a_apb_setup_hold, psel_i && !penable_i |=> psel_i && penable_i && $stable(paddr_i)
                                && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i),
-             clk_i, rst_ni)
+             clk_i, rst_ni && rst_pin_ni)
   `CM_ASSERT_HANDSHAKE(a_apb_access, psel_i && penable_i, pready_o, {paddr_i, pwrite_i, pwdata_i,
-                                                                     pstrb_i}, clk_i, rst_ni)
+                                                                     pstrb_i}, clk_i,
+                       rst_ni && rst_pin_ni)
 
   // One wait state
   `CM_ASSERT(a_pready_second, access_first |=> pready_o, clk_i, rst_ni)
   `CM_ASSERT(a_pready_access, pready_o |-> psel_i && penable_i && $past(access_first), clk_i,
-             rst_ni)
+             rst_ni && rst_pin_ni)
   `CM_ASSERT(a_pslverr_ready, pslverr_o |-> pready_o, clk_i, rst_ni)
 
   // Control pulses

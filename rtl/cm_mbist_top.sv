@@ -137,6 +137,7 @@ module cm_mbist_top
   ) u_regs (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
+      .rst_pin_ni    (rst_ni),
       .psel_i        (psel_i),
       .penable_i     (penable_i),
       .pwrite_i      (pwrite_i),
@@ -388,7 +389,8 @@ module cm_mbist_top
   `CM_ASSERT_KNOWN(a_sel_known, tbus_sel_o, clk_i, rst_n)
   `CM_ASSERT(a_done_go, go_o |-> done_o, clk_i, rst_n)
 
-  `CM_ASSERT(a_apb_enable_drop, psel_i && penable_i && pready_o |=> !penable_i, clk_i, rst_n)
+  `CM_ASSERT(a_apb_enable_drop, psel_i && penable_i && pready_o |=> !penable_i, clk_i,
+             rst_n && rst_ni)
 
   // The drain between phases relies on every operation below the sequencer
   // showing in pipe_busy
