@@ -729,6 +729,9 @@ FS8.2 State back to reset values, load again   program_reset, load_reset_during,
 FS8.2 Fuse reset alone sends the fused value   sys_fuse_reset_rerun
 FI2.1 Reset of the shortest pulse, 2 cycles    load_reset_during
 FI2.1 APB transfer cut or held through reset   apb_through_reset, apb_reset_between_edges
+FI2.1 Master reset by rst_ni leaves at once    apb_master_reset_drops (rst_ni falling at a cycle start and between edges in
+                                               the setup and every access cycle of T_READ, STATUS and image window accesses,
+                                               reset values and the load after it, a transfer set up as rst_ni rises)
 FI2.1 Signature held through the reset         capture_through_reset, capture_refused_load
 FI2.1 Request held through reset seen once     distribute
 FI2.1 Outputs known from any initial state     outputs_known

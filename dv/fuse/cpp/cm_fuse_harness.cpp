@@ -358,12 +358,14 @@ void Harness::on_reset_fall() {
   ++resets_;
   pgm_active_        = false;
   pgm_closed_by_sig_ = false;
+  if (apb_pin_reset_) apb_drop();
 }
 
 // At the edge that asserts the internal reset. Transfers up to that edge are
 // checked before the reset clears the predictor; values received before the
 // reset do not count after it. A master reset with the block drops its
-// transfer at the same edge, and one that is not keeps it.
+// transfer at the same edge, and one that is not keeps it. A master reset by
+// the pin has dropped it when the pin fell.
 void Harness::on_internal_reset() {
   std::string why;
   if (!model_.dist().advance(cycle_, &why) && predictor_errors_ < kMaxPortMessages) {
@@ -403,8 +405,14 @@ void Harness::pin_low_when(std::function<bool(Harness&)> cond, unsigned low_cycl
 }
 
 // Inputs of the cycle are applied and evaluated with the pin high, then the
-// pin falls and the block is evaluated again before the edge
+// pin falls and the block is evaluated again before the edge. A master reset
+// by the pin leaves its transfer first, so that the two snapshots differ only
+// by the pin.
 void Harness::fall_between_edges() {
+  if (apb_pin_reset_) {
+    apb_drop();
+    eval();
+  }
   pin_fall_.fired  = true;
   pin_fall_.cycle  = cycle_;
   pin_fall_.before = snapshot();
@@ -507,8 +515,9 @@ void Harness::apb_drive() {
     case ApbState::IDLE:
       if (apb_gap_left_ > 0) {
         --apb_gap_left_;
-      } else if (!apb_queue_.empty() && (apb_hold_reset_ || !in_reset())) {
-        // A master that is not reset with the block may start in its reset
+      } else if (!apb_queue_.empty() && (apb_pin_reset_ ? rst_in_ : apb_hold_reset_ || !in_reset())) {
+        // A master that is not reset with the block may start in its reset,
+        // and one reset by the pin once the pin is high
         apb_cur_ = int(apb_queue_.front());
         apb_queue_.pop_front();
         apb_state_ = ApbState::SETUP;
@@ -543,6 +552,26 @@ void Harness::apb_drive() {
   top_->paddr_i   = t.addr & 0xfffu;
   top_->pwdata_i  = t.write ? t.wdata : apb_noise_;
   top_->pstrb_i   = t.write ? (t.strb & 0xfu) : 0;
+}
+
+// Master reset by the pin. PSEL and PENABLE go low before the next edge, and
+// the block is evaluated again by the caller. A dropped write never reaches
+// apb_complete(), so the model does not expect it.
+void Harness::apb_drop() {
+  auto drop = [this](unsigned id) {
+    ApbResult& t = apb_txn_[id];
+    t.done       = true;
+    t.reset_seen = true;
+    t.end_cycle  = cycle_;
+  };
+  if (apb_state_ != ApbState::IDLE) drop(unsigned(apb_cur_));
+  for (unsigned id : apb_queue_) drop(id);
+  apb_queue_.clear();
+  apb_state_      = ApbState::IDLE;
+  apb_cur_        = -1;
+  apb_access_     = 0;
+  top_->psel_i    = 0;
+  top_->penable_i = 0;
 }
 
 void Harness::apb_sample() {

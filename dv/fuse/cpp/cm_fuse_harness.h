@@ -231,6 +231,13 @@ class Harness : public HarnessBase {
   unsigned apb_post_now(bool write, uint32_t addr, uint32_t data = 0, unsigned strb = 0xf);
   // The master keeps PSEL and PENABLE through a reset when set
   void apb_hold_through_reset(bool on) { apb_hold_reset_ = on; }
+  // The master is reset by rst_ni when set. When the pin falls, at a cycle
+  // start or between edges, it drops its transfer and the queued ones
+  // (done, reset_seen, end_cycle the cycle of the fall) and starts none
+  // until the pin is high again.
+  void apb_reset_by_pin(bool on) { apb_pin_reset_ = on; }
+  // Access cycles of the transfer in progress sampled so far
+  unsigned apb_access_cycles() const { return apb_access_; }
 
   // Signature source
   void sig_push(const Sig& s) { sig_queue_.push_back(s); }
@@ -327,6 +334,7 @@ class Harness : public HarnessBase {
   void apb_drive();
   void apb_sample();
   void apb_complete(ApbResult& t);
+  void apb_drop();
   void on_cmd(uint32_t value, uint64_t edge);
   void sig_drive();
   void rep_drive();
@@ -400,6 +408,7 @@ class Harness : public HarnessBase {
   unsigned gap_hi_ = 2;
   unsigned apb_access_ = 0;
   bool apb_hold_reset_ = false;
+  bool apb_pin_reset_ = false;
   unsigned apb_prot_ = 0;
   uint32_t apb_noise_ = 0;
 
