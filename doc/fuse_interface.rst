@@ -109,9 +109,11 @@ the moment ``rst_ni`` falls until the internal reset releases. The power-up
 load starts in the first cycle after the release, so signature ready stays low
 until its read passes end. A signature held valid through the reset is taken
 after the load's read passes. An APB transfer in progress when the internal
-reset asserts is never completed, and a master that still holds PSEL and
-PENABLE when the internal reset releases is seen as a new transfer whose first
-access cycle is the first cycle after the release.
+reset asserts is never completed, and a master that is reset by ``rst_ni`` may
+leave its transfer in the cycle in which ``rst_ni`` falls or in any later
+cycle. A master that still holds PSEL and PENABLE when the internal reset
+releases is seen as a new transfer whose first access cycle is the first cycle
+after the release.
 
 ``test_en_i`` opens every clock gate of the image's register file, so that a
 scan test sees its latches follow the write data register, and the clock

@@ -20,6 +20,8 @@ module cm_fuse_regs
     // The assertions' disable iff reads the asynchronous reset as a plain signal
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
+    // Reset pin, read by the APB assertions only
+    input logic rst_pin_ni,
 
     // APB4
     input  logic              psel_i,
@@ -608,26 +610,31 @@ module cm_fuse_regs
   `CM_STATIC_ASSERT(s_byte_fields, (T_READ_W <= BYTE_W) && (LIMIT_W <= BYTE_W))
   `CM_STATIC_ASSERT(s_margin_lane, RAW_MARGIN == BYTE_W)
 
-  // APB master
-  `CM_ASSERT(a_apb_enable_with_select, penable_i |-> psel_i, clk_i, rst_ni)
+  // APB master, off from the pin's fall, because a master reset by the same
+  // pin may leave its transfer before the internal reset asserts
+  `CM_ASSERT(a_apb_enable_with_select, penable_i |-> psel_i, clk_i, rst_ni && rst_pin_ni)
   `CM_ASSERT(a_apb_setup_first, psel_i && $rose(penable_i) |-> $past(psel_i && !penable_i), clk_i,
-             rst_ni)
+             rst_ni && rst_pin_ni)
   `CM_ASSERT(a_apb_setup_hold, psel_i && !penable_i |=> psel_i && penable_i && $stable(paddr_i)
                                && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i),
-             clk_i, rst_ni)
+             clk_i, rst_ni && rst_pin_ni)
   `CM_ASSERT_HANDSHAKE(a_apb_access, psel_i && penable_i, pready_o, {paddr_i, pwrite_i, pwdata_i,
-                                                                     pstrb_i}, clk_i, rst_ni)
+                                                                     pstrb_i}, clk_i,
+                       rst_ni && rst_pin_ni)
 
   // Wait states: one for a register, one to six for the image port
   `CM_ASSERT(a_pready_register, access && !image_port |=> pready_o, clk_i, rst_ni)
-  `CM_ASSERT(a_pready_access, pready_o |-> psel_i && penable_i && $past(access), clk_i, rst_ni)
+  `CM_ASSERT(a_pready_access, pready_o |-> psel_i && penable_i && $past(access), clk_i,
+             rst_ni && rst_pin_ni)
   `CM_ASSERT(a_pslverr_ready, pslverr_o |-> pready_o, clk_i, rst_ni)
   `CM_ASSERT(a_image_wait_bound, img_req_o && !$past(img_req_o) |-> ##[0:5] img_done_i, clk_i,
-             rst_ni)
+             rst_ni && rst_pin_ni)
 
   // Image port
+  // The request ends with the master's transfer, so its hold is off with the
+  // APB checks, as is the wait bound above.
   `CM_ASSERT_HANDSHAKE(a_image_request, img_req_o, img_done_i, {img_write_o, img_mem_o, img_value_o
-                       }, clk_i, rst_ni)
+                       }, clk_i, rst_ni && rst_pin_ni)
   `CM_ASSERT(a_image_done_request, img_done_i |-> img_req_o, clk_i, rst_ni)
   `CM_ASSERT(a_image_error_write, img_done_i && img_error_i |-> img_write_o, clk_i, rst_ni)
   `CM_ASSERT(a_image_present, img_req_o |-> MEM_PRESENT[img_mem_o], clk_i, rst_ni)

@@ -241,6 +241,7 @@ module cm_fuse_top
   ) u_regs (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
+      .rst_pin_ni  (rst_ni),
       .psel_i      (psel_i),
       .penable_i   (penable_i),
       .pwrite_i    (pwrite_i),
@@ -514,7 +515,7 @@ module cm_fuse_top
   `CM_ASSERT(a_macro_quiet_in_reset, !macro_en |-> !macro_active, clk_i, 1'b1)
   `CM_ASSERT_HANDSHAKE(a_rep_output, rep_valid_o, rep_ready_i, {rep_mem_o, rep_repair_o}, clk_i,
                        rst_n)
-  `CM_ASSERT(a_apb_ready_in_access, pready_o |-> psel_i && penable_i, clk_i, rst_n)
+  `CM_ASSERT(a_apb_ready_in_access, pready_o |-> psel_i && penable_i, clk_i, rst_n && rst_ni)
   `CM_ASSERT(a_sig_refused, status.seq inside {SEQ_LOAD, SEQ_PROGRAM} |-> !sig_ready_o, clk_i,
              rst_n)
   `CM_ASSERT(a_load_outputs, load_done_o || load_ok_o |-> status.seq != SEQ_LOAD, clk_i, rst_n)
