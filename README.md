@@ -265,6 +265,12 @@ slack to flops, clock gate enables and outputs):
 | Bus stage, return-only (`tbus_stage`) | 1,108 | 127,745 um2 (17.4%) | +0.71 / +0.76 ns | +0.02 / +0.01 ns | 0 | 0 |
 | Bus stage with request registers (`tbus_stage_req`) | 2,309 | 127,745 um2 (36.1%) | +2.03 / +2.37 ns | +0.30 / +0.12 ns | 0 | 0 |
 
+The controller's and the fuse controller's layouts were run before both
+register ports took the reset pin as an input that only their assertions
+read. That input adds no cell: the synthesized netlists of `make
+synth-controller` and `make synth-fuse` before and after it are identical
+once flattened, so the layouts were not run again.
+
 The test bus paths of each block against their budgets at the slow corner,
 as the layout check measures them, are listed below.
 
@@ -339,7 +345,7 @@ Verification of the MBIST (`make test`, `make formal`, `make formal-wide`,
 
 | Check | Result |
 |---|---|
-| Top-level tests, test table and chip table (`make test`), with the CAM and exporter checkers of the formal proofs bound into every simulation | 139 of 139 and 12 of 12 pass, no bound property fired |
+| Top-level tests, test table and chip table (`make test`), with the CAM and exporter checkers of the formal proofs bound into every simulation | 140 of 140 and 12 of 12 pass, no bound property fired |
 | Sequencer bench, model self-check, diagnosis self-check, macro model check, register header in C and C++ (`make test`) | 31 of 31 pass, 335 and 1,362 checks without a failure, 4 of 4 pass, 139 checks twice without a failure |
 | Analyzer bench (`make bira`) | 28 of 28 pass |
 | Formal (`make formal`): CAM queue, order and records at 16 entries (k-induction, unbounded), CAM reachability (BMC depth 24), exporter framing for widths up to 256 bits and progress for widths up to 128 bits (PDR, unbounded), exporter reachability (BMC depth 36), latch register file against its flop twin at 4 x 8 bits (BMC depth 40, 20 clock cycles) | 8 of 8 proved |
@@ -443,7 +449,7 @@ coverage`, `make mutants`):
 | Check | Result |
 |---|---|
 | Model self-check: CRC of every blank body, encode and decode round trips, loads and programs of hand-built arrays against an independent computation | 57 of 57 groups pass |
-| Top-level tests on the chip build, the short-pulse build, the test-table build and the build with an array of 256 fuses, with the formal checkers bound | 8 of 8, 59 of 59, 55 of 55 and 9 of 9 pass, no bound property fired |
+| Top-level tests on the chip build, the short-pulse build, the test-table build and the build with an array of 256 fuses, with the formal checkers bound | 8 of 8, 60 of 60, 56 of 56 and 9 of 9 pass, no bound property fired |
 | System tests of the MBIST, the fuse controller, collars and macro models | 7 of 7 pass |
 | Register header in C and C++ | 168 checks without a failure |
 | Formal (`make formal`): macro sequencer at 64 fuses with every input and timing register free, every pulse inside a PROGRAM to a requested bit in the requester's window, with program enable held for its setup, the supply good, its exact width, and no strobe, pulse or enable in reset, together with the sequencer's own 41 assertions (k-induction, unbounded); macro sequencer reachability (cover, depth 24); whole controller reachability, a pulse and the load's end (cover, depth 70) | 3 of 3 proved (2 s, 24 s, 238 s) |
@@ -519,6 +525,14 @@ sequence.
   distributor registers (the shared `cm_gated_reg`) do not take
   `test_en_i`, so a scan test would not clock those registers through their
   gates. The register file and the encoder's and decoder's gates do take it.
+- A read of the fuse controller's image window can take more than the 6
+  wait states of fuse interface section 5.1 while signatures arrive back to
+  back. A capture's read of the old entry and the distributor, which sends
+  each new entry and goes before the window, then take the image's read
+  port in every cycle. A probe with 24 signatures offered back to back and
+  an always-ready repair receiver saw a window read still waiting after 6
+  wait states, where the register port's assertion `a_image_wait_bound`
+  fired and ended the run. No test in the suite covers this case yet.
 - The fuse controller's `sig_ready_o` depends on `sig_valid_i` and on the
   APB select and address of the same cycle, through the arbitration between
   a signature and an image window write. The path from `paddr_i` to
