@@ -618,9 +618,8 @@ module cm_fuse_regs
   `CM_ASSERT(a_apb_setup_hold, psel_i && !penable_i |=> psel_i && penable_i && $stable(paddr_i)
                                && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i),
              clk_i, rst_ni && rst_pin_ni)
-  `CM_ASSERT_HANDSHAKE(a_apb_access, psel_i && penable_i, pready_o, {paddr_i, pwrite_i, pwdata_i,
-                                                                     pstrb_i}, clk_i,
-                       rst_ni && rst_pin_ni)
+  `CM_ASSERT_HANDSHAKE(a_apb_access, psel_i && penable_i, pready_o, {
+                       paddr_i, pwrite_i, pwdata_i, pstrb_i}, clk_i, rst_ni && rst_pin_ni)
 
   // Wait states: one for a register, one to six for the image port
   `CM_ASSERT(a_pready_register, access && !image_port |=> pready_o, clk_i, rst_ni)
