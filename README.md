@@ -453,7 +453,7 @@ coverage`, `make mutants`):
 | System tests of the MBIST, the fuse controller, collars and macro models | 7 of 7 pass |
 | Register header in C and C++ | 168 checks without a failure |
 | Formal (`make formal`): macro sequencer at 64 fuses with every input and timing register free, every pulse inside a PROGRAM to a requested bit in the requester's window, with program enable held for its setup, the supply good, its exact width, and no strobe, pulse or enable in reset, together with the sequencer's own 41 assertions (k-induction, unbounded); macro sequencer reachability (cover, depth 24); whole controller reachability, a pulse and the load's end (cover, depth 70) | 3 of 3 proved (2 s, 24 s, 238 s) |
-| Whole controller at 64 fuses: every pulse only while a PROGRAM runs, inside the window of the session or filler being programmed, which lies above the append pointer and inside the array (PDR, unbounded, `cm_fuse_top:range`) | Not decided within its limit of 900 s (known issues). Before the fix of design review finding H3 it found that fault's trace in 136 s |
+| Whole controller at 64 fuses: every pulse only while a PROGRAM runs, inside the window of the session or filler being programmed, which lies above the append pointer and inside the array (PDR, unbounded, `cm_fuse_top:range`) | Proved in 661 s of its 900 s limit in the CI run of the current state, with no layout beside it. Earlier runs with a layout beside them did not decide it within the limit, so it stays listed (known issues). Before the fix of design review finding H3 it found that fault's trace in 136 s |
 | Load bound at 64 fuses: `load_done_o` within 164 cycles of the reset release for any fuse contents (BMC, depth 171, `cm_fuse_top:load`) | Not decided within its limit of 300 s (known issues). The chip's budget of 6,400 cycles runs as an assertion in every fuse build |
 | Line, branch and cover-point coverage of the fuse controller's RTL (`make coverage`) | 100.0% lines (1,318), 100.0% branches (535), 60 of 60 cover points, with the exclusions and their reasons in `dv/coverage/exclusions.txt` (one cover point that no input sequence reaches) |
 | Deliberate test bugs of the fuse controller (`make mutants`) | 27 killed, 1 proved equivalent by eqy (M35), 2 waived as equivalent with their reasons (M43, M63) |
@@ -466,14 +466,12 @@ drawn for the same unit.
 ### CI run time
 
 `.ci/run` on a clean clone of the current state with an empty HOME passed
-on this 8-core machine in 1,883 s (31 minutes) of wall time and 7,614 s of
-CPU time, with the controller's layout running beside it the whole time.
-Its `make test` ran 299 of 299 runs in 515 s (2,004 s of CPU time), and the
-two undecided proofs used 1,200 s of CPU time up to their limits. The
-two-core time was not measured for this state. On the state before release
-1.1 a run restricted to two cores (`taskset -c 0,1`) passed in 34 minutes of
-wall time and 3,782 s of CPU time, and a two-core run of release 1.1 was
-stopped unfinished after 34 minutes beside other runs.
+on this 8-core machine in 873 s (15 minutes) of wall time and 4,480 s of
+CPU time, with no layout beside it. Its `make test` ran 302 of 302 runs in
+157 s (821 s of CPU time). The same run restricted to two cores
+(`taskset -c 0,1`) passed in 1,912 s (32 minutes) of wall time and 3,808 s
+of CPU time, with `make test` in 559 s. On two cores the range proof of the
+fuse controller ended undecided at its limit.
 
 ## Known issues
 
@@ -511,12 +509,14 @@ sequence.
   to 9,224, and the current design maps to 9,668. The image alone takes
   4,625, of which about 2,600 are the 32 x 48 latch register file and its
   read multiplexer that the architecture places there.
-- Two proofs of the fuse controller do not decide within their limits, the
-  whole controller's range rules (`cm_fuse_top:range`, PDR, 900 s) and the
-  load bound (`cm_fuse_top:load`, BMC to depth 171 at 64 fuses, 300 s). They
-  run in every `make formal`, which reports them as undecided and does not
-  fail for that, but fails when either finds a counterexample or does not
-  run. The pulse rules
+- Two proofs of the fuse controller are not decided reliably within their
+  limits. The load bound (`cm_fuse_top:load`, BMC to depth 171 at 64 fuses,
+  300 s) does not decide within its limit. The whole controller's range rules
+  (`cm_fuse_top:range`, PDR, 900 s) were proved in 661 s with no layout
+  beside the run and were not decided in earlier runs with a layout beside
+  them. Both run in every `make formal`, which reports an undecided result
+  and does not fail for it, but fails when either finds a counterexample or
+  does not run. The pulse rules
   are proved at the macro sequencer against the requester's window, the
   range checkers run as assertions in every fuse build and the system bench,
   and so does the load budget of 6,400 cycles. The load proof covers the
