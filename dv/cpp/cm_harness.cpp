@@ -173,10 +173,7 @@ void Harness::low_phase() {
   // Resets
   if (pending_rst_ >= 0 && !pending_rst_high_) {
     const bool v = pending_rst_ != 0;
-    if (rst_in_ && !v) {
-      ret_dontcare_until_ = cycle_ + kReturnSettle;
-      if (apb_with_rst_) apb_master_reset();
-    }
+    if (rst_in_ && !v) on_pin_fall();
     rst_in_       = v;
     top_->rst_ni  = v;
     pending_rst_  = -1;
@@ -242,6 +239,13 @@ void Harness::rst_low_when(std::function<bool(Harness&)> cond) {
   pin_fall_  = PinFall();
 }
 
+// The return channel settles again, and a master reset with the controller
+// leaves the bus
+void Harness::on_pin_fall() {
+  ret_dontcare_until_ = cycle_ + kReturnSettle;
+  if (apb_with_rst_) apb_master_reset();
+}
+
 // The inputs of the cycle are evaluated with the input high, then it falls
 // and the controller is evaluated again before the edge
 void Harness::fall_between_edges() {
@@ -251,8 +255,7 @@ void Harness::fall_between_edges() {
   fall_cond_       = nullptr;
   rst_in_          = false;
   top_->rst_ni     = 0;
-  ret_dontcare_until_ = cycle_ + kReturnSettle;
-  if (apb_with_rst_) apb_master_reset();
+  on_pin_fall();
   eval();
   pin_fall_.after = snapshot();
 }
@@ -410,10 +413,7 @@ void Harness::high_phase() {
   bool changed = false;
   if (pending_rst_ >= 0 && pending_rst_high_) {
     const bool v = pending_rst_ != 0;
-    if (rst_in_ && !v) {
-      ret_dontcare_until_ = cycle_ + kReturnSettle;
-      if (apb_with_rst_) apb_master_reset();
-    }
+    if (rst_in_ && !v) on_pin_fall();
     rst_in_       = v;
     top_->rst_ni  = v;
     pending_rst_  = -1;

@@ -360,6 +360,7 @@ class Harness : public HarnessBase {
   void check_sim_errors();
   void drop_pending_returns();
   void fall_between_edges();
+  void on_pin_fall();
 
   unsigned table_sel_;
   std::string test_;
