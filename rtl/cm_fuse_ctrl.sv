@@ -315,6 +315,11 @@ module cm_fuse_ctrl
   // never withdraws an offer. A sequence begins with the command pulse, one
   // cycle before SEQ shows it. The signature goes first; a register write
   // that waited behind one signature goes before the next.
+  //
+  // A window read that waited holds the join for one cycle in which a
+  // capture could be taken. The next cycle then has neither a compare nor a
+  // capture write on the image, so the read, which goes first by then, is
+  // granted even for the entry that was being written.
   logic capture_on;
   logic write_req;
   logic write_pick;
@@ -322,18 +327,22 @@ module cm_fuse_ctrl
   logic write_refused;
   logic sig_taken;
   logic write_turn_q;
+  logic read_turn_q;
+  logic read_hold;
+  logic read_held_q;
 
   assign capture_on    = (seq == SEQ_IDLE || seq == SEQ_RAW) && !cmd_i.load_start
                       && !cmd_i.program_start;
   assign write_req = img_req_i && img_write_i;
   assign write_refused = write_req && !capture_on;
   assign write_pick = write_req && capture_on && (!sig_valid_i || write_turn_q);
+  assign read_hold = read_turn_q && !read_held_q;
 
-  assign cap_valid_o = capture_on && cap_ready_i && (sig_valid_i || write_req);
+  assign cap_valid_o = capture_on && cap_ready_i && !read_hold && (sig_valid_i || write_req);
   assign cap_mem_o = write_pick ? img_mem_i : sig_mem_i;
   assign cap_status_o = write_pick ? SIG_REPAIRED : sig_status_i;
   assign cap_value_o = write_pick ? img_value_i : sig_repair_i;
-  assign sig_ready_o = capture_on && cap_ready_i && !write_pick;
+  assign sig_ready_o = capture_on && cap_ready_i && !read_hold && !write_pick;
   assign sig_taken = sig_valid_i && sig_ready_o;
   assign write_taken = write_pick && cap_valid_o;
 
@@ -349,23 +358,38 @@ module cm_fuse_ctrl
   // Image read port
   // ===========================================================================
   // The distributor goes first, then the register window, then the encoder.
-  // A distribute request keeps the distributor off the port for its cycle,
-  // so an entry is never taken in the cycle that marks it pending again. It
-  // takes nothing during a load's read passes, whose clear discards a
-  // capture that completed at the load's start.
+  // A window read that waited goes before the distributor. A distribute
+  // request keeps the distributor off the port for its cycle, so an entry is
+  // never taken in the cycle that marks it pending again. It takes nothing
+  // during a load's read passes, whose clear discards a capture that
+  // completed at the load's start.
   logic dist_want;
+  logic dist_pick;
   logic read_req;
+  logic read_done;
 
   assign dist_want     = dist_rd_req_i && !pend_all_o && seq != SEQ_LOAD && !cmd_i.load_start;
   assign read_req      = img_req_i && !img_write_i;
+  assign dist_pick     = dist_want && !(read_req && read_turn_q);
   assign rd_req_o      = dist_want || read_req || enc_img_req_i;
-  assign rd_mem_o      = dist_want ? dist_rd_mem_i : read_req ? img_mem_i : enc_img_mem_i;
-  assign dist_rd_gnt_o = rd_gnt_i && dist_want;
+  assign rd_mem_o      = dist_pick ? dist_rd_mem_i : read_req ? img_mem_i : enc_img_mem_i;
+  assign dist_rd_gnt_o = rd_gnt_i && dist_pick;
   assign enc_img_gnt_o = rd_gnt_i && !dist_want && !read_req && enc_img_req_i;
+  assign read_done     = rd_gnt_i && !dist_pick && read_req;
   assign take_o        = dist_rd_gnt_o;
 
-  assign img_done_o    = (rd_gnt_i && !dist_want && read_req) || write_taken || write_refused;
+  assign img_done_o    = read_done || write_taken || write_refused;
   assign img_error_o   = write_refused;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_turn_q <= 1'b0;
+      read_held_q <= 1'b0;
+    end else begin
+      read_turn_q <= read_req && !read_done;
+      read_held_q <= read_hold && cap_ready_i;
+    end
+  end
 
   // ===========================================================================
   // Status
@@ -526,6 +550,8 @@ module cm_fuse_ctrl
   `CM_ASSERT(a_grants_one, $onehot0({dist_rd_gnt_o, enc_img_gnt_o, img_done_o && read_req}), clk_i,
              rst_ni)
   `CM_ASSERT(a_grant_requested, rd_gnt_i |-> rd_req_o, clk_i, rst_ni)
+  `CM_ASSERT(a_read_hold_once, read_hold && cap_ready_i |=> !read_hold, clk_i, rst_ni)
+  `CM_ASSERT(a_read_after_hold, read_held_q && read_req |-> read_done, clk_i, rst_ni)
 
   `CM_ASSERT_KNOWN(a_mac_valid_known, mac_req_valid_o, clk_i, rst_ni)
   `CM_ASSERT_KNOWN(a_cap_valid_known, cap_valid_o, clk_i, rst_ni)
@@ -538,6 +564,9 @@ module cm_fuse_ctrl
   `CM_COVER(c_write_after_signature, write_taken && write_turn_q, clk_i, rst_ni)
   `CM_COVER(c_write_refused, write_refused, clk_i, rst_ni)
   `CM_COVER(c_distribute_meets_take, dist_rd_req_i && pend_all_o, clk_i, rst_ni)
+  `CM_COVER(c_read_before_dist, read_done && dist_want, clk_i, rst_ni)
+  `CM_COVER(c_read_holds_signature, read_hold && cap_ready_i && capture_on && sig_valid_i, clk_i,
+            rst_ni)
   `CM_COVER(c_drain, enc_bit_take && !body, clk_i, rst_ni)
 
 endmodule
