@@ -130,12 +130,14 @@ request, so a request held high through reset is seen once after it.
 
 A signature is taken at a rising edge where ``sig_valid_i`` and
 ``sig_ready_o`` are both high. Ready is high in every cycle in which capture
-is allowed (specification section 4.2) and no earlier capture is in progress.
-A signature is captured within 4 cycles of its transfer, and ready is high
-again at most 3 cycles after a transfer while capture stays allowed. A source
-may raise valid at any time and holds it and the payload until the transfer,
-except that it may withdraw an offer on its own abort or reset (the MBIST
-does). Nothing is captured unless valid and ready are high at one edge.
+is allowed (specification section 4.2), no earlier capture is in progress and
+no image window read that has waited holds it. Such a read holds ready low for
+one cycle at most (section 5.1). A signature is captured within 4 cycles of
+its transfer, and ready is high again at most 3 cycles after a transfer while
+capture stays allowed. A source may raise valid at any time and holds it and
+the payload until the transfer, except that it may withdraw an offer on its
+own abort or reset (the MBIST does). Nothing is captured unless valid and
+ready are high at one edge.
 
 4 Repair output
 ===============
@@ -153,15 +155,18 @@ offered within 3 cycles.
 ----------
 
 The APB4 port is 32 bits wide. An access to a register, or to an address not
-in the map, takes exactly one wait state: PREADY is low in the first cycle of the access phase and high in the
-second. A read of the image window takes 1 to 6 wait states, because it
-shares the image's read port, and a write of IMAGE_HI takes 1 to 6 wait
-states, because it waits for the capture to be taken. Read data is taken, and
-a write takes effect, at the clock edge that ends the first access cycle of a
-one-wait-state access, and at the edge before PREADY rises otherwise. Address
-bits 1:0 are ignored. Write strobes apply per byte, except on IMAGE_HI, whose
-write takes bits 15:0 as they are. An access ends with PSLVERR, and changes
-nothing, in the cases below, and a read that ends with PSLVERR returns zero.
+in the map, takes exactly one wait state: PREADY is low in the first cycle of
+the access phase and high in the second. A read of the image window takes 1 to
+6 wait states, because it shares the image's read port with captures and the
+repair output. A read that has waited goes before the repair output and holds
+signature ready low for one cycle, so that the next cycle leaves the port
+free. A write of IMAGE_HI takes 1 to 6 wait states, because it waits for the
+capture to be taken. Read data is taken, and a write takes effect, at the
+clock edge that ends the first access cycle of a one-wait-state access, and at
+the edge before PREADY rises otherwise. Address bits 1:0 are ignored. Write
+strobes apply per byte, except on IMAGE_HI, whose write takes bits 15:0 as
+they are. An access ends with PSLVERR, and changes nothing, in the cases
+below, and a read that ends with PSLVERR returns zero.
 
 * The address is not in the map.
 * A write to a read-only register.
