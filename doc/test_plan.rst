@@ -747,7 +747,8 @@ below.
 ===== ======================================== ==============================================================================
 Spec. Rule or feature                          Tests
 ===== ======================================== ==============================================================================
-FI5.1 One wait state, image window 1 to 6      harness check of each transfer
+FI5.1 One wait state, image window 1 to 6      harness check of each transfer, image_read_under_captures (window
+                                               reads and IMAGE_HI writes under signatures held valid back to back)
 FI5.1 Effect at the edge ending the access     regs_w1c_same_cycle, capture_meets_image_write, capture_meets_command
 FI5.1 Byte strobes, IMAGE_HI strobes ignored   regs_access
 FI5.1 Address bits 1:0 and PPROT ignored       regs_access, harness (random PPROT in each transfer)
@@ -999,6 +1000,11 @@ program_filler_no_pulse      fast, table           ABORT in a filler whose heade
                                                    sequence ends with program enable raised and no pulse given
 program_reset_weak           fast, table           A reset that cuts a length pulse or a body pulse and leaves its
                                                    fuse weak, then the load, a PROGRAM and a load again
+image_read_under_captures    fast, table, small    Window reads and IMAGE_HI writes under signatures held valid back
+                                                   to back, with an always-ready receiver and with backpressure. Each
+                                                   access ends within 6 wait states, each read returns a value that
+                                                   its entry held meanwhile, and signatures are still taken at least
+                                                   every fourth cycle
 ============================ ===================== ====================================================================
 
 The rules below have no test of the design yet, or are checked only in part.

@@ -3,7 +3,12 @@
 // =============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
 
 #include "cm_fuse_harness.h"
 
@@ -538,4 +543,318 @@ CM_TEST(capture_withdrawn, kShort, 200'000) {
   h.wait_quiet(20'000);
   h.check_state("PROGRAM of the later offer");
   h.reload("load after the withdrawn offers");
+}
+
+// =============================================================================
+// Image window accesses under back-to-back captures
+// =============================================================================
+namespace {
+
+constexpr unsigned kWindowWaits = 6;
+constexpr uint32_t kHiCompared  = CM_FUSE_IMAGE_HI_VALUE_MASK | CM_FUSE_IMAGE_HI_VALID_MASK;
+
+// A capture lands within 4 cycles of its transfer. One cycle more covers an
+// IMAGE_HI write, which the harness sees in the cycle after its edge.
+constexpr uint64_t kLandCycles = 6;
+
+struct EntryView {
+  uint64_t cycle = 0;
+  uint32_t lo    = 0;
+  uint32_t hi    = 0;
+};
+
+bool window_access(bool write, uint32_t addr) {
+  const uint32_t a = addr & 0xffcu;
+  if (a < reg::image_lo(0) || a > reg::image_hi(kNumMems - 1)) return false;
+  return !write || (a & 4u);
+}
+
+unsigned window_mem(uint32_t addr) { return ((addr & 0xffcu) - reg::image_lo(0)) / 8; }
+
+std::string window_name(uint32_t addr) {
+  char buf[32];
+  std::snprintf(buf, sizeof buf, "IMAGE_%s(%u)", (addr & 4u) ? "HI" : "LO", window_mem(addr));
+  return buf;
+}
+
+// Watches the APB transfers it posts and the signature port, cycle by cycle
+class WindowWatch {
+ public:
+  explicit WindowWatch(Harness& h) : h_(h) {
+    for (unsigned m = 0; m < kNumMems; ++m) record(m);
+    sig_seen_ = h_.sig_log().size();
+    h_.on_sample = [this](Harness&) { sample(); };
+  }
+  ~WindowWatch() { h_.on_sample = nullptr; }
+  WindowWatch(const WindowWatch&) = delete;
+  WindowWatch& operator=(const WindowWatch&) = delete;
+
+  unsigned post(bool write, uint32_t addr, uint32_t data = 0) { return watch(h_.apb_post(write, addr, data)); }
+  unsigned post_now(bool write, uint32_t addr, uint32_t data = 0) {
+    return watch(h_.apb_post_now(write, addr, data));
+  }
+  bool settled() const { return open_.empty(); }
+
+  unsigned worst_read  = 0;
+  unsigned worst_write = 0;
+  unsigned reads       = 0;
+  unsigned writes      = 0;
+
+ private:
+  unsigned watch(unsigned id) {
+    low_[id] = 0;
+    open_.push_back(id);
+    return id;
+  }
+
+  void record(unsigned m) {
+    const uint32_t lo = h_.model().image_lo(int(m));
+    const uint32_t hi = h_.model().image_hi(int(m)) & kHiCompared;
+    auto& list = history_[m];
+    if (list.empty() || list.back().lo != lo || list.back().hi != hi) list.push_back(EntryView{h_.now(), lo, hi});
+  }
+
+  void sample() {
+    for (unsigned m = 0; m < kNumMems; ++m) record(m);
+
+    // Wait states as the master sees PREADY
+    if (h_.apb_in_access() && !h_.pready() && !h_.internal_reset()) {
+      auto it = low_.find(unsigned(h_.apb_current()));
+      if (it != low_.end() && ++it->second == kWindowWaits + 1) {
+        const ApbResult& t = h_.apb_result(it->first);
+        if (window_access(t.write, t.addr))
+          h_.error("%s %s set up in cycle %llu: PREADY still low in access cycle %u",
+                   window_name(t.addr).c_str(), t.write ? "write" : "read",
+                   (unsigned long long)t.setup_cycle, kWindowWaits + 1);
+      }
+    }
+    while (!open_.empty() && h_.apb_result(open_.front()).done) {
+      finish(open_.front());
+      open_.pop_front();
+    }
+
+    signature_rules();
+  }
+
+  void signature_rules() {
+    const auto& log = h_.sig_log();
+    const bool taken = log.size() > sig_seen_;
+    sig_seen_ = log.size();
+    if (taken) {
+      ready_wait_ = 0;
+      valid_wait_ = 0;
+      return;
+    }
+    if (ready_wait_ >= 0) {
+      if (h_.sig_ready())
+        ready_wait_ = -1;
+      else if (++ready_wait_ == 4 && sig_errors_++ < 4)
+        h_.error("sig_ready_o low 4 cycles after the transfer of cycle %llu",
+                 (unsigned long long)log.back().cycle);
+    }
+    if (!h_.sig_valid()) {
+      valid_wait_ = 0;
+    } else if (++valid_wait_ == 4 && sig_errors_++ < 4) {
+      h_.error("signature held valid for 4 cycles without a transfer");
+    }
+  }
+
+  void finish(unsigned id) {
+    const ApbResult& t = h_.apb_result(id);
+    const unsigned n   = low_[id];
+    if (!window_access(t.write, t.addr)) return;
+    const std::string name = window_name(t.addr);
+    const char* dir        = t.write ? "write" : "read";
+    h_.check(n >= 1 && n <= kWindowWaits, "%s %s set up in cycle %llu took %u wait states, expected 1 to %u",
+             name.c_str(), dir, (unsigned long long)t.setup_cycle, n, kWindowWaits);
+    if (t.write) {
+      worst_write = std::max(worst_write, n);
+      ++writes;
+    } else {
+      worst_read = std::max(worst_read, n);
+      ++reads;
+    }
+
+    // The harness gives up on a transfer after 64 access cycles and marks it
+    // with PSLVERR, so its data is not compared
+    if (!h_.check(!t.reset_seen && !t.err, "%s %s ended with PSLVERR or without PREADY", name.c_str(), dir))
+      return;
+    if (t.write) return;
+
+    // Any value the entry may have held from the setup to the end
+    const bool high     = t.addr & 4u;
+    const uint32_t seen = high ? t.rdata & kHiCompared : t.rdata;
+    const auto& list    = history_[window_mem(t.addr)];
+    std::string held;
+    bool ok = false;
+    for (size_t k = 0; k < list.size() && list[k].cycle < t.end_cycle; ++k) {
+      if (k + 1 < list.size() && list[k + 1].cycle + kLandCycles <= t.setup_cycle) continue;
+      const uint32_t v = high ? list[k].hi : list[k].lo;
+      ok = ok || v == seen;
+      char buf[16];
+      std::snprintf(buf, sizeof buf, " %08x", v);
+      held += buf;
+    }
+    h_.check(ok, "%s read in cycles %llu to %llu returned %08x, the entry held%s", name.c_str(),
+             (unsigned long long)t.setup_cycle, (unsigned long long)t.end_cycle, seen, held.c_str());
+  }
+
+  Harness& h_;
+  std::array<std::vector<EntryView>, kNumMems> history_;
+  std::map<unsigned, unsigned> low_;
+  std::deque<unsigned> open_;
+  size_t sig_seen_    = 0;
+  int ready_wait_     = -1;
+  unsigned valid_wait_ = 0;
+  unsigned sig_errors_ = 0;
+};
+
+unsigned nearest_present(const Table& t, unsigned m) {
+  for (unsigned d = 0; d < unsigned(kNumMems); ++d) {
+    if (m >= d && t.present(int(m - d))) return m - d;
+    if (m + d < unsigned(kNumMems) && t.present(int(m + d))) return m + d;
+  }
+  return m;
+}
+
+uint64_t fresh_value(Harness& h, unsigned mem, uint64_t last) {
+  for (;;) {
+    const uint64_t v = h.table().canonical(int(mem), full_repair(h.rng()));
+    if (v != last) return v;
+  }
+}
+
+std::array<uint64_t, kNumMems> entry_values(Harness& h) {
+  std::array<uint64_t, kNumMems> v{};
+  for (int m = 0; m < kNumMems; ++m) v[size_t(m)] = h.model().entry(m).valid ? h.model().entry(m).value : ~0ull;
+  return v;
+}
+
+bool stream_done(Harness& h) { return h.sig_idle() && !h.sig_valid(); }
+
+}  // namespace
+
+CM_TEST(image_read_under_captures, kShort | kSmall, 300'000) {
+  blank_start(h);
+  h.rep_force(1);
+  unsigned worst_read = 0, worst_write = 0, reads = 0, writes = 0;
+  auto tally = [&](const WindowWatch& w) {
+    worst_read  = std::max(worst_read, w.worst_read);
+    worst_write = std::max(worst_write, w.worst_write);
+    reads += w.reads;
+    writes += w.writes;
+  };
+
+  // 32 signatures back to back from cycle 0, IMAGE_LO(20) set up in cycle 9.
+  // An absent memory of the test table is replaced by the nearest present
+  // one, the lower one on a tie.
+  const unsigned target = nearest_present(h.table(), 20);
+  for (int round = 0; round < 2; ++round) {
+    if (round == 1) {
+      h.capture(target, SigStatus::REPAIRED, full_repair(h.rng()));
+      h.wait_quiet(20'000);
+    }
+    auto last = entry_values(h);
+    WindowWatch w(h);
+    const size_t taken = h.sig_log().size();
+    const uint64_t start = h.now();
+    for (unsigned i = 0; i < 32; ++i) {
+      const unsigned m = nearest_present(h.table(), i % 16);
+      last[m]          = fresh_value(h, m, last[m]);
+      h.sig_push(m, SigStatus::REPAIRED, last[m]);
+    }
+    h.cycle(9);
+    const unsigned id = w.post_now(false, reg::image_lo(target));
+    h.apb_wait(id);
+    h.check(h.sig_log().size() > taken && h.sig_log()[taken].cycle == start,
+            "round %d: first signature not taken in its first cycle", round);
+    h.check(h.wait_until([&] { return stream_done(h); }, 32 * 4 + 16), "round %d: stream not taken", round);
+    h.check(h.sig_log().size() - taken == 32, "round %d: %zu of 32 signatures taken", round,
+            h.sig_log().size() - taken);
+    tally(w);
+    h.wait_quiet(20'000);
+    h.check_state("window read under 32 signatures");
+  }
+
+  // Stream to one memory, then alternating between two, read back to back
+  const std::vector<unsigned> present = present_mems(h.table());
+  const unsigned one   = present[h.rand(present.size())];
+  unsigned other       = present[h.rand(present.size())];
+  while (other == one) other = present[h.rand(present.size())];
+  for (const std::vector<unsigned>& mems : {std::vector<unsigned>{one}, std::vector<unsigned>{one, other}}) {
+    auto last = entry_values(h);
+    WindowWatch w(h);
+    h.apb_gap(0, 0);
+    const unsigned count = 48;
+    for (unsigned i = 0; i < count; ++i) {
+      const unsigned m = mems[i % mems.size()];
+      last[m]          = fresh_value(h, m, last[m]);
+      h.sig_push(m, SigStatus::REPAIRED, last[m]);
+    }
+    const uint64_t limit = h.now() + count * 4 + 64;
+    unsigned k = 0;
+    while (!stream_done(h) && h.now() < limit) {
+      if (h.apb_idle()) {
+        const unsigned m = mems[k++ % mems.size()];
+        w.post(false, reg::image_lo(m));
+        w.post(false, reg::image_hi(m));
+      }
+      h.cycle();
+    }
+    h.check(stream_done(h), "stream of %zu memories not taken within %u cycles", mems.size(), count * 4 + 64);
+    h.wait_until([&] { return h.apb_idle(); }, 200);
+    h.check(w.settled() && w.reads >= 4, "%u window reads during the stream of %zu memories", w.reads, mems.size());
+    tally(w);
+    h.apb_gap(0, 2);
+    h.wait_quiet(20'000);
+    h.check_state(mems.size() == 1 ? "window reads of a streamed entry" : "window reads of two streamed entries");
+  }
+
+  // Random traffic, receiver always ready and then with backpressure
+  WindowWatch w(h);
+  auto last = entry_values(h);
+  for (int phase = 0; phase < 2; ++phase) {
+    if (phase == 0)
+      h.rep_force(1);
+    else
+      h.rep_pattern(55, 8, 1, 10);
+    unsigned focus = present[h.rand(present.size())];
+    const uint64_t end = h.now() + 2000;
+    while (h.now() < end) {
+      if (h.sig_idle()) {
+        const bool near  = h.table().present(int(focus)) && h.chance(35);
+        const unsigned m = near ? focus : present[h.rand(present.size())];
+        if (h.chance(90)) {
+          if (last[m] == ~0ull || !h.chance(10)) last[m] = fresh_value(h, m, last[m]);
+          h.sig_push(m, SigStatus::REPAIRED, last[m]);
+        } else {
+          h.sig_push(m, SigStatus(h.rand(4)), full_repair(h.rng()));
+        }
+      }
+      if (h.apb_idle()) {
+        if (h.chance(15)) {
+          const bool near  = h.table().present(int(focus)) && h.chance(50);
+          const unsigned m = near ? focus : present[h.rand(present.size())];
+          const uint64_t v = random_repair(h.rng());
+          w.post(true, reg::image_lo(m), uint32_t(v));
+          w.post(true, reg::image_hi(m), uint32_t(v >> 32) | (uint32_t(h.rng()()) & 0xffff0000u));
+        } else {
+          if (h.chance(30)) focus = h.chance(90) ? present[h.rand(present.size())] : unsigned(h.rand(kNumMems));
+          const bool low_first = h.chance(75);
+          w.post(false, low_first ? reg::image_lo(focus) : reg::image_hi(focus));
+          w.post(false, low_first ? reg::image_hi(focus) : reg::image_lo(focus));
+        }
+      }
+      h.cycle();
+    }
+  }
+  h.check(h.wait_until([&] { return stream_done(h) && h.apb_idle(); }, 400), "random traffic did not drain");
+  h.check(w.settled(), "window accesses left open");
+  tally(w);
+  h.measure("image window under back-to-back captures: worst %u wait states in %u reads and %u in %u IMAGE_HI "
+            "writes (bound %u)",
+            worst_read, reads, worst_write, writes, kWindowWaits);
+  h.rep_pattern(100);
+  h.wait_quiet(50'000);
+  h.check_state("random traffic with window accesses");
 }
