@@ -318,8 +318,8 @@ module cm_fuse_ctrl
   //
   // A window read that waited holds the join for one cycle in which a
   // capture could be taken. The next cycle then has neither a compare nor a
-  // capture write on the image, so the read, which goes first by then, is
-  // granted even for the entry that was being written.
+  // capture write on the image, so the read is granted in it even for the
+  // entry that was being written.
   logic capture_on;
   logic write_req;
   logic write_pick;
@@ -357,12 +357,12 @@ module cm_fuse_ctrl
   // ===========================================================================
   // Image read port
   // ===========================================================================
-  // The distributor goes first, then the register window, then the encoder.
-  // A window read that waited goes before the distributor. A distribute
-  // request keeps the distributor off the port for its cycle, so an entry is
-  // never taken in the cycle that marks it pending again. It takes nothing
-  // during a load's read passes, whose clear discards a capture that
-  // completed at the load's start.
+  // The distributor goes first, then the register window, then the encoder,
+  // except that the window goes first in the cycle after its hold, where
+  // nothing else can block it. A distribute request keeps the distributor
+  // off the port for its cycle, so an entry is never taken in the cycle that
+  // marks it pending again. It takes nothing during a load's read passes,
+  // whose clear discards a capture that completed at the load's start.
   logic dist_want;
   logic dist_pick;
   logic read_req;
@@ -370,7 +370,7 @@ module cm_fuse_ctrl
 
   assign dist_want     = dist_rd_req_i && !pend_all_o && seq != SEQ_LOAD && !cmd_i.load_start;
   assign read_req      = img_req_i && !img_write_i;
-  assign dist_pick     = dist_want && !(read_req && read_turn_q);
+  assign dist_pick     = dist_want && !(read_req && read_held_q);
   assign rd_req_o      = dist_want || read_req || enc_img_req_i;
   assign rd_mem_o      = dist_pick ? dist_rd_mem_i : read_req ? img_mem_i : enc_img_mem_i;
   assign dist_rd_gnt_o = rd_gnt_i && dist_pick;
@@ -550,7 +550,7 @@ module cm_fuse_ctrl
   `CM_ASSERT(a_grants_one, $onehot0({dist_rd_gnt_o, enc_img_gnt_o, img_done_o && read_req}), clk_i,
              rst_ni)
   `CM_ASSERT(a_grant_requested, rd_gnt_i |-> rd_req_o, clk_i, rst_ni)
-  `CM_ASSERT(a_read_hold_once, read_hold && cap_ready_i |=> !read_hold, clk_i, rst_ni)
+  `CM_ASSERT(a_held_port_free, read_held_q |-> !cap_busy_i, clk_i, rst_ni)
   `CM_ASSERT(a_read_after_hold, read_held_q && read_req |-> read_done, clk_i, rst_ni)
 
   `CM_ASSERT_KNOWN(a_mac_valid_known, mac_req_valid_o, clk_i, rst_ni)
