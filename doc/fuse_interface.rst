@@ -158,14 +158,14 @@ The APB4 port is 32 bits wide. An access to a register, or to an address not
 in the map, takes exactly one wait state: PREADY is low in the first cycle of
 the access phase and high in the second. A read of the image window takes 1 to
 6 wait states, because it shares the image's read port with captures and the
-repair output. A read that has waited goes before the repair output and holds
-signature ready low for one cycle, so that the next cycle leaves the port
-free. A write of IMAGE_HI takes 1 to 6 wait states, because it waits for the
-capture to be taken. Read data is taken, and a write takes effect, at the
-clock edge that ends the first access cycle of a one-wait-state access, and at
-the edge before PREADY rises otherwise. Address bits 1:0 are ignored. Write
-strobes apply per byte, except on IMAGE_HI, whose write takes bits 15:0 as
-they are. An access ends with PSLVERR, and changes nothing, in the cases
+repair output. A read that has waited holds signature ready low for one cycle,
+so that the next cycle leaves the port free, and goes before the repair output
+in that cycle. A write of IMAGE_HI takes 1 to 6 wait states, because it waits
+for the capture to be taken. Read data is taken, and a write takes effect, at
+the clock edge that ends the first access cycle of a one-wait-state access,
+and at the edge before PREADY rises otherwise. Address bits 1:0 are ignored.
+Write strobes apply per byte, except on IMAGE_HI, whose write takes bits 15:0
+as they are. An access ends with PSLVERR, and changes nothing, in the cases
 below, and a read that ends with PSLVERR returns zero.
 
 * The address is not in the map.
@@ -300,5 +300,7 @@ each takes effect as it would alone.
    Image window read and a capture of the same entry  The read returns the old or the new value. A capture
                                                       between the reads of IMAGE_LO and IMAGE_HI can give
                                                       halves of two values
+   Signature and an image window read that waited     Signature ready low for one cycle, then the read is
+                                                      granted and the signature taken
    ABORT after the last word is verified              No effect, the outcome is OK
    ================================================== ==========================================================
