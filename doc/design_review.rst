@@ -625,3 +625,40 @@ findings are listed below.
      - Low
      - The macro's hold time is left to the chip's timing, as stated in interface section 3.3.
      - Not covered by a block run (known issues)
+
+14 Findings on the image window's read turn
+===========================================
+
+The first version of the change that bounds an image window read under
+back-to-back signatures was reviewed against the fuse interface after it was
+built. The findings are listed below.
+
+.. list-table:: Findings on the image window's read turn
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Signatures back to back to memory 31, IMAGE_LO(31) read in a loop and other entries pending behind an always-ready receiver. A read that waited went before the distributor from its first wait, also in a cycle in which the capture write of memory 31 still blocked it, so the port stayed idle and the next repair offer came 5 cycles after a transfer (6 with a receiver ready half the time), against the 3 of fuse interface section 4.
+     - Medium
+     - The window goes before the distributor only in the cycle after its hold, in which no compare and no capture write can block it.
+     - A scratch bench of the review. No test in the suite checks the offer's bound under captures (known issues)
+   * - L2
+     - The assertion that the hold lasts one cycle took its antecedent from the next state of the hold's own flag, so it could not fail.
+     - Low
+     - Replaced by ``a_held_port_free``: no compare and no capture write in the cycle after the hold.
+     - Assertion in every fuse build
+   * - L3
+     - The table of requests that meet did not list a signature meeting a window read that waited, whose ready is then low for one cycle.
+     - Low
+     - Row added to fuse interface section 6.
+     - ``image_read_under_captures`` (signature ready and transfer checked in every cycle)
+   * - L4
+     - After the fix, a window read's cycle after its hold and a distribute request's cycle can both fall between two compares, and the next offer then comes 5 cycles after a transfer (6 with a stalling receiver), where distribute requests alone gave 4 or 5 before the change. Before and after the change, a stream that rewrites the distributor's lowest pending entry keeps the distributor off the port for the whole stream.
+     - Low
+     - Not fixed. The newest value still follows when the stream ends, so no repair is lost (known issues).
+     - A probe outside the suite. No test checks the offer's bound under captures

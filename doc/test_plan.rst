@@ -1020,7 +1020,9 @@ The rules below have no test of the design yet, or are checked only in part.
 * FORMAT_LOCK is lifted only by a LOAD after the test changed the macro's
   contents, because no fuse can be cleared.
 * The offer of the next pending entry within 3 cycles is checked only in
-  dist_next_offer. Elsewhere the predictor allows any delay.
+  dist_next_offer, which sends no signature meanwhile. Elsewhere the
+  predictor allows any delay. Under back-to-back signatures the bound is
+  not met (README, known issues).
 * SESSIONS and RECORDS cannot saturate. Both clear when a load starts, every
   header is at least 16 bits long and every record at least 9 bits in a
   session with 32 bits of header and CRC, so an array of 2,048 fuses holds at
