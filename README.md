@@ -265,11 +265,11 @@ slack to flops, clock gate enables and outputs):
 | Bus stage, return-only (`tbus_stage`) | 1,108 | 127,745 um2 (17.4%) | +0.71 / +0.76 ns | +0.02 / +0.01 ns | 0 | 0 |
 | Bus stage with request registers (`tbus_stage_req`) | 2,309 | 127,745 um2 (36.1%) | +2.03 / +2.37 ns | +0.30 / +0.12 ns | 0 | 0 |
 
-The controller's and the fuse controller's layouts were run before both
-register ports took the reset pin as an input that only their assertions
-read. That input adds no cell: the synthesized netlists of `make
-synth-controller` and `make synth-fuse` before and after it are identical
-once flattened, so the layouts were not run again.
+The controller's layout was run before its register port took the reset
+pin as an input that only its assertions read. That input adds no cell:
+the synthesized netlists of `make synth-controller` before and after it are
+identical once flattened, so the layout was not run again. The fuse
+controller's layout is of the current design.
 
 The test bus paths of each block against their budgets at the slow corner,
 as the layout check measures them, are listed below.
@@ -299,7 +299,7 @@ below, from the same layouts and `make pnr-fuse`.
 | Collar | +0.25 ns | +0.12 ns | +0.39 ns | +0.11 ns (`mem_rdata_i` to `func_rdata_o`) |
 | Bus stage, return-only | +0.13 ns | +0.13 ns | +0.34 ns | +0.01 ns (`req_i` to `req_o`) |
 | Bus stage with request registers | +0.12 ns | +0.13 ns | +0.36 ns | none |
-| Fuse controller | +0.24 ns | +0.19 ns | +0.59 ns | +0.93 ns (`sig_valid_i` to `sig_ready_o`) |
+| Fuse controller | +0.27 ns | +0.19 ns | +0.61 ns | +1.06 ns (`pwrite_i` to `sig_ready_o`) |
 
 With a minimum input delay of 0, every input that reaches a flop needs hold
 delay at the fast corner. In the controller the hold buffers on
@@ -366,8 +366,8 @@ lengths by the model self-check in `make test`.
 | The same for the worst layout of the format, 49 data sessions of 41 bits | 4,651 cycles | at most 6,400 | `make test`, `gl_load_time_worst` |
 | Capture with signature valid held | 2 cycles per signature | at most 4 | `make test`, `capture_rate` |
 | Session length, all four spares used, for 1, 4 and 32 repaired memories of the chip table | 63, 162 and 1,266 bits, against 1,536 bits of the uncompressed image | fits in 2,048 | `make test`, model self-check |
-| Synthesis, slow corner, before placement | 9,668 cells (8,811 without synthesis buffers), worst setup slack +4.98 ns at 15.6 ns | under 6,000 cells | `make synth-fuse` |
-| Layout at 15.6 ns | every net routed, no router DRC violation, setup +1.36 / +4.24 ns and hold +0.47 / +0.19 ns at the slow / fast corner | every net routed, no DRC violation, no negative slack | `make pnr-fuse` |
+| Synthesis, slow corner, before placement | 9,350 cells (8,537 without synthesis buffers), worst setup slack +4.87 ns at 15.6 ns | under 6,000 cells | `make synth-fuse` |
+| Layout at 15.6 ns | every net routed, no router DRC violation, setup +1.41 / +4.52 ns and hold +0.47 / +0.19 ns at the slow / fast corner | every net routed, no DRC violation, no negative slack | `make pnr-fuse` |
 
 The load figures of release 1.1 are measured from the release of the reset
 that starts the load. The figures given before it (4,185 and 4,813 cycles)
@@ -384,21 +384,22 @@ the decoder's word counter and shortened the encoder's length register. The
 flow's mapping moves a unit by up to a few hundred cells when any other unit
 changes, chiefly the image, whose 32 x 48 latch register file and read
 multiplexer take about 2,600 of its cells. The last column is the current
-design, after the handshake gate of the top level and the program enable
-hold of the macro sequencer changed. The image's RTL did not change and its
-count rose by 503 cells.
+design, in which the controller holds the capture join for a window read
+that waited. The controller, the only unit whose RTL changed, grew by 37
+cells. The other units moved by the mapping alone, the image by 329 cells
+down.
 
 | Unit | First measurement | After the second attempt | Now | Worst setup slack now |
 |---|---|---|---|---|
-| Register port | 1,091 | 941 | 924 | +6.41 ns |
-| Controller | 2,211 | 1,977 | 1,946 | +9.34 ns |
-| Repair image | 4,380 | 4,122 | 4,625 | +6.41 ns |
-| Session encoder | 871 | 743 | 757 | +7.19 ns |
+| Register port | 1,091 | 941 | 891 | +5.86 ns |
+| Controller | 2,211 | 1,977 | 1,983 | +6.87 ns |
+| Repair image | 4,380 | 4,122 | 4,296 | +5.90 ns |
+| Session encoder | 871 | 743 | 757 | +6.67 ns |
 | Session decoder | 923 | 682 | 685 | +10.27 ns |
-| Macro sequencer | 597 | 608 | 580 | +9.39 ns |
-| Distributor | 197 | 133 | 133 | +6.93 ns |
+| Macro sequencer | 597 | 608 | 587 | +9.27 ns |
+| Distributor | 197 | 133 | 133 | +6.41 ns |
 | Top level | 18 | 18 | 18 | |
-| Total | 10,288 | 9,224 | 9,668 | +4.98 ns |
+| Total | 10,288 | 9,224 | 9,350 | +4.87 ns |
 
 The encoder and decoder never run at once. Holding their CRC registers, bit
 cursors and field-width lookups once in a shared datapath would save at most
@@ -412,20 +413,20 @@ outside the block):
 
 | Block | Cells | Core area | Setup slack slow / fast | Hold slack slow / fast | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|
-| Fuse controller | 11,133 | 590,790 um2 (35.6%) | +1.36 / +4.24 ns | +0.47 / +0.19 ns | 0 | 0 |
+| Fuse controller | 10,829 | 580,593 um2 (35.8%) | +1.41 / +4.52 ns | +0.47 / +0.19 ns | 0 | 0 |
 
 The layout cell count includes tap cells, clock tree, hold and timing repair
 buffers. The first attempt, at 40% utilization with the flow's default layer
 capacity, still had about 15,000 router violations after the first routing
 pass and was stopped. The second, with the controller's layer capacity
 (`syn/cm_fastroute.tcl`), 30% utilization and a placement density of 0.45,
-routes clean. Its worst setup path at the slow corner runs from the
-internal reset, which gates the repair output's ready, into the
-distributor's payload register. Its paths into the image's latches leave
-6.04 ns of the time that a latch allows unused at the slow corner. The timing exceptions are the
-false paths of `rst_ni`, `dist_req_i` and `fuse_supply_ok_i`, each of which
-feeds only two-flop synchronizers, an asynchronous reset or, for `rst_ni`,
-the gate of the fuse macro's strobe, pulse and enable, with their reasons in
+routes clean. Its worst setup path at the slow corner runs from
+`penable_i` through the image's read address into the capture's write
+flag. Its paths into the image's latches leave 6.28 ns of the time that a
+latch allows unused at the slow corner. The timing exceptions are the false
+paths of `rst_ni`, `dist_req_i` and `fuse_supply_ok_i`, each of which feeds
+only two-flop synchronizers, an asynchronous reset or, for `rst_ni`, the
+gate of the fuse macro's strobe, pulse and enable, with their reasons in
 `syn/cm_mbist.sdc`.
 
 Gate-level runs of the fuse controller: `make gl-test-fuse` runs the netlist
@@ -449,19 +450,20 @@ coverage`, `make mutants`):
 | Check | Result |
 |---|---|
 | Model self-check: CRC of every blank body, encode and decode round trips, loads and programs of hand-built arrays against an independent computation | 57 of 57 groups pass |
-| Top-level tests on the chip build, the short-pulse build, the test-table build and the build with an array of 256 fuses, with the formal checkers bound | 8 of 8, 60 of 60, 56 of 56 and 9 of 9 pass, no bound property fired |
+| Top-level tests on the chip build, the short-pulse build, the test-table build and the build with an array of 256 fuses, with the formal checkers bound | 8 of 8, 61 of 61, 57 of 57 and 10 of 10 pass, no bound property fired |
 | System tests of the MBIST, the fuse controller, collars and macro models | 7 of 7 pass |
 | Register header in C and C++ | 168 checks without a failure |
-| Formal (`make formal`): macro sequencer at 64 fuses with every input and timing register free, every pulse inside a PROGRAM to a requested bit in the requester's window, with program enable held for its setup, the supply good, its exact width, and no strobe, pulse or enable in reset, together with the sequencer's own 41 assertions (k-induction, unbounded); macro sequencer reachability (cover, depth 24); whole controller reachability, a pulse and the load's end (cover, depth 70) | 3 of 3 proved (2 s, 24 s, 238 s) |
-| Whole controller at 64 fuses: every pulse only while a PROGRAM runs, inside the window of the session or filler being programmed, which lies above the append pointer and inside the array (PDR, unbounded, `cm_fuse_top:range`) | Proved in 661 s of its 900 s limit in the CI run of the current state, with no layout beside it. Earlier runs with a layout beside them did not decide it within the limit, so it stays listed (known issues). Before the fix of design review finding H3 it found that fault's trace in 136 s |
+| Formal (`make formal`): macro sequencer at 64 fuses with every input and timing register free, every pulse inside a PROGRAM to a requested bit in the requester's window, with program enable held for its setup, the supply good, its exact width, and no strobe, pulse or enable in reset, together with the sequencer's own 41 assertions (k-induction, unbounded); macro sequencer reachability (cover, depth 24); whole controller reachability, a pulse and the load's end (cover, depth 70) | 3 of 3 proved (2 s, 9 s, 146 s) |
+| Whole controller at 64 fuses: every pulse only while a PROGRAM runs, inside the window of the session or filler being programmed, which lies above the append pointer and inside the array (PDR, unbounded, `cm_fuse_top:range`) | Proved in 765 s of its 900 s limit in a `make formal` of the current state, with no layout beside it. Earlier runs with a layout beside them did not decide it within the limit, so it stays listed (known issues). Before the fix of design review finding H3 it found that fault's trace in 136 s |
 | Load bound at 64 fuses: `load_done_o` within 164 cycles of the reset release for any fuse contents (BMC, depth 171, `cm_fuse_top:load`) | Not decided within its limit of 300 s (known issues). The chip's budget of 6,400 cycles runs as an assertion in every fuse build |
-| Line, branch and cover-point coverage of the fuse controller's RTL (`make coverage`) | 100.0% lines (1,318), 100.0% branches (535), 60 of 60 cover points, with the exclusions and their reasons in `dv/coverage/exclusions.txt` (one cover point that no input sequence reaches) |
-| Deliberate test bugs of the fuse controller (`make mutants`) | 27 killed, 1 proved equivalent by eqy (M35), 2 waived as equivalent with their reasons (M43, M63) |
+| Line, branch and cover-point coverage of the fuse controller's RTL (`make coverage`) | 100.0% lines (1,325), 100.0% branches (537), 62 of 62 cover points, with the exclusions and their reasons in `dv/coverage/exclusions.txt` (one cover point that no input sequence reaches) |
+| Deliberate test bugs of the fuse controller (`make mutants`) | 28 killed, 1 proved equivalent by eqy (M35), 2 waived as equivalent with their reasons (M43, M63) |
 
 Rows M51, M54 and M56 of the mutant table left it because the area work
 rewrote their lines, and M62 to M64 were drawn for the same units. Row M61
 left it when the fuse controller's handshake gate was rewritten, and M65 was
-drawn for the same unit.
+drawn for the same unit. M66 was drawn for the controller's hold of the
+capture join.
 
 ### CI run time
 
@@ -504,15 +506,15 @@ sequence.
   this case on its fixed seed, but another seed could report a false
   failure.
 
-- The repair-fuse controller synthesizes to 9,668 cells against its budget
+- The repair-fuse controller synthesizes to 9,350 cells against its budget
   of under 6,000 (`make synth-fuse`). Two area attempts took it from 10,288
-  to 9,224, and the current design maps to 9,668. The image alone takes
-  4,625, of which about 2,600 are the 32 x 48 latch register file and its
+  to 9,224, and the current design maps to 9,350. The image alone takes
+  4,296, of which about 2,600 are the 32 x 48 latch register file and its
   read multiplexer that the architecture places there.
 - Two proofs of the fuse controller are not decided reliably within their
   limits. The load bound (`cm_fuse_top:load`, BMC to depth 171 at 64 fuses,
   300 s) does not decide within its limit. The whole controller's range rules
-  (`cm_fuse_top:range`, PDR, 900 s) were proved in 661 s with no layout
+  (`cm_fuse_top:range`, PDR, 900 s) were proved in 765 s with no layout
   beside the run and were not decided in earlier runs with a layout beside
   them. Both run in every `make formal`, which reports an undecided result
   and does not fail for it, but fails when either finds a counterexample or
@@ -525,14 +527,21 @@ sequence.
   distributor registers (the shared `cm_gated_reg`) do not take
   `test_en_i`, so a scan test would not clock those registers through their
   gates. The register file and the encoder's and decoder's gates do take it.
-- A read of the fuse controller's image window can take more than the 6
-  wait states of fuse interface section 5.1 while signatures arrive back to
-  back. A capture's read of the old entry and the distributor, which sends
-  each new entry and goes before the window, then take the image's read
-  port in every cycle. A probe with 24 signatures offered back to back and
-  an always-ready repair receiver saw a window read still waiting after 6
-  wait states, where the register port's assertion `a_image_wait_bound`
-  fired and ended the run. No test in the suite covers this case yet.
+- The fuse controller's repair output does not meet the 3 cycles from a
+  transfer to the next offer of fuse interface section 4 while signatures
+  arrive back to back. A capture's read of the old entry and its write of
+  the new one each block a read of that entry, so a stream that rewrites
+  the distributor's lowest pending entry keeps the distributor off the
+  image's read port until the stream ends. When the distributor wants
+  another entry, a cycle taken by a distribute request or by a window read
+  that waited falls between two compares and the offer comes 4 to 6 cycles
+  after the transfer. A probe, which is not in the suite, measured a gap of
+  2,002 cycles for a stream of 1,000 signatures to the lowest pending
+  entry, the same on the design before the window's hold, and 5 (always
+  ready) or 6 (stalling receiver) cycles with window reads and distribute
+  requests, where the design before the hold gave 4 or 5 with distribute
+  requests alone. The newest value is still sent when the stream ends. No
+  test in the suite checks the offer's bound under captures.
 - The fuse controller's `sig_ready_o` depends on `sig_valid_i` and on the
   APB select and address of the same cycle, through the arbitration between
   a signature and an image window write. The path from `paddr_i` to
