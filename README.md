@@ -365,6 +365,7 @@ lengths by the model self-check in `make test`.
 | Power-up load of a full 2,048-bit array with 32 repairs, distributed into an always-ready receiver, at the chip's timing (reset release to `load_done_o`) | 4,173 cycles | at most 6,400 | `make test`, `gl_load_time` |
 | The same for the worst layout of the format, 49 data sessions of 41 bits | 4,651 cycles | at most 6,400 | `make test`, `gl_load_time_worst` |
 | Capture with signature valid held | 2 cycles per signature | at most 4 | `make test`, `capture_rate` |
+| Image window read or IMAGE_HI write under signatures held valid back to back | at most 4 wait states (666 reads, 51 writes on the short-pulse build) | 1 to 6 | `make test`, `image_read_under_captures` |
 | Session length, all four spares used, for 1, 4 and 32 repaired memories of the chip table | 63, 162 and 1,266 bits, against 1,536 bits of the uncompressed image | fits in 2,048 | `make test`, model self-check |
 | Synthesis, slow corner, before placement | 9,350 cells (8,537 without synthesis buffers), worst setup slack +4.87 ns at 15.6 ns | under 6,000 cells | `make synth-fuse` |
 | Layout at 15.6 ns | every net routed, no router DRC violation, setup +1.41 / +4.52 ns and hold +0.47 / +0.19 ns at the slow / fast corner | every net routed, no DRC violation, no negative slack | `make pnr-fuse` |
@@ -454,7 +455,7 @@ coverage`, `make mutants`):
 | System tests of the MBIST, the fuse controller, collars and macro models | 7 of 7 pass |
 | Register header in C and C++ | 168 checks without a failure |
 | Formal (`make formal`): macro sequencer at 64 fuses with every input and timing register free, every pulse inside a PROGRAM to a requested bit in the requester's window, with program enable held for its setup, the supply good, its exact width, and no strobe, pulse or enable in reset, together with the sequencer's own 41 assertions (k-induction, unbounded); macro sequencer reachability (cover, depth 24); whole controller reachability, a pulse and the load's end (cover, depth 70) | 3 of 3 proved (2 s, 9 s, 146 s) |
-| Whole controller at 64 fuses: every pulse only while a PROGRAM runs, inside the window of the session or filler being programmed, which lies above the append pointer and inside the array (PDR, unbounded, `cm_fuse_top:range`) | Proved in 765 s of its 900 s limit in a `make formal` of the current state, with no layout beside it. Earlier runs with a layout beside them did not decide it within the limit, so it stays listed (known issues). Before the fix of design review finding H3 it found that fault's trace in 136 s |
+| Whole controller at 64 fuses: every pulse only while a PROGRAM runs, inside the window of the session or filler being programmed, which lies above the append pointer and inside the array (PDR, unbounded, `cm_fuse_top:range`) | Proved in 765 s of its 900 s limit in a `make formal` of the current state. The same proof ended undecided at its limit in both CI runs of that state, so it stays listed (known issues). Before the fix of design review finding H3 it found that fault's trace in 136 s |
 | Load bound at 64 fuses: `load_done_o` within 164 cycles of the reset release for any fuse contents (BMC, depth 171, `cm_fuse_top:load`) | Not decided within its limit of 300 s (known issues). The chip's budget of 6,400 cycles runs as an assertion in every fuse build |
 | Line, branch and cover-point coverage of the fuse controller's RTL (`make coverage`) | 100.0% lines (1,325), 100.0% branches (537), 62 of 62 cover points, with the exclusions and their reasons in `dv/coverage/exclusions.txt` (one cover point that no input sequence reaches) |
 | Deliberate test bugs of the fuse controller (`make mutants`) | 28 killed, 1 proved equivalent by eqy (M35), 2 waived as equivalent with their reasons (M43, M63) |
@@ -468,12 +469,11 @@ capture join.
 ### CI run time
 
 `.ci/run` on a clean clone of the current state with an empty HOME passed
-on this 8-core machine in 873 s (15 minutes) of wall time and 4,480 s of
-CPU time, with no layout beside it. Its `make test` ran 302 of 302 runs in
-157 s (821 s of CPU time). The same run restricted to two cores
-(`taskset -c 0,1`) passed in 1,912 s (32 minutes) of wall time and 3,808 s
-of CPU time, with `make test` in 559 s. On two cores the range proof of the
-fuse controller ended undecided at its limit.
+on this 8-core machine in 1,215 s (20 minutes) of wall time, with no layout
+beside it. Its `make test` ran 305 of 305 runs in 211 s (1,122 s of CPU
+time). The same run restricted to two cores (`taskset -c 0,1`) passed in
+2,623 s (44 minutes), with `make test` in 709 s. In both runs the range
+proof of the fuse controller ended undecided at its limit.
 
 ## Known issues
 
@@ -514,9 +514,9 @@ sequence.
 - Two proofs of the fuse controller are not decided reliably within their
   limits. The load bound (`cm_fuse_top:load`, BMC to depth 171 at 64 fuses,
   300 s) does not decide within its limit. The whole controller's range rules
-  (`cm_fuse_top:range`, PDR, 900 s) were proved in 765 s with no layout
-  beside the run and were not decided in earlier runs with a layout beside
-  them. Both run in every `make formal`, which reports an undecided result
+  (`cm_fuse_top:range`, PDR, 900 s) were proved in 765 s in one run of
+  `make formal` and were not decided in the CI runs of the same state, in
+  which the tests share the machine with the proof. Both run in every `make formal`, which reports an undecided result
   and does not fail for it, but fails when either finds a counterexample or
   does not run. The pulse rules
   are proved at the macro sequencer against the requester's window, the
