@@ -534,14 +534,13 @@ sequence.
   the distributor's lowest pending entry keeps the distributor off the
   image's read port until the stream ends. When the distributor wants
   another entry, a cycle taken by a distribute request or by a window read
-  that waited falls between two compares and the offer comes 4 to 6 cycles
-  after the transfer. A probe, which is not in the suite, measured a gap of
-  2,002 cycles for a stream of 1,000 signatures to the lowest pending
-  entry, the same on the design before the window's hold, and 5 (always
-  ready) or 6 (stalling receiver) cycles with window reads and distribute
-  requests, where the design before the hold gave 4 or 5 with distribute
-  requests alone. The newest value is still sent when the stream ends. No
-  test in the suite checks the offer's bound under captures.
+  after its hold can fall between two compares, and the offer then comes
+  up to 6 cycles after the transfer. A probe, which is not in the suite,
+  measured a gap of 2,002 cycles for a stream of 1,000 signatures to the
+  lowest pending entry, and 5 (always-ready receiver) or 6 (stalling
+  receiver) cycles with window reads and distribute requests. The newest
+  value is still sent when the stream ends. No test in the suite checks
+  the offer's bound under captures.
 - The fuse controller's `sig_ready_o` depends on `sig_valid_i` and on the
   APB select and address of the same cycle, through the arbitration between
   a signature and an image window write. The path from `paddr_i` to
