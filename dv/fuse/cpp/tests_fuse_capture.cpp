@@ -6,7 +6,6 @@
 #include <array>
 #include <cstdio>
 #include <deque>
-#include <map>
 #include <string>
 #include <vector>
 
@@ -602,7 +601,6 @@ class WindowWatch {
 
  private:
   unsigned watch(unsigned id) {
-    low_[id] = 0;
     open_.push_back(id);
     return id;
   }
@@ -617,16 +615,15 @@ class WindowWatch {
   void sample() {
     for (unsigned m = 0; m < kNumMems; ++m) record(m);
 
-    // Wait states as the master sees PREADY
-    if (h_.apb_in_access() && !h_.pready() && !h_.internal_reset()) {
-      auto it = low_.find(unsigned(h_.apb_current()));
-      if (it != low_.end() && ++it->second == kWindowWaits + 1) {
-        const ApbResult& t = h_.apb_result(it->first);
-        if (window_access(t.write, t.addr))
-          h_.error("%s %s set up in cycle %llu: PREADY still low in access cycle %u",
-                   window_name(t.addr).c_str(), t.write ? "write" : "read",
-                   (unsigned long long)t.setup_cycle, kWindowWaits + 1);
-      }
+    // A wait past the bound, reported when it happens rather than when the
+    // harness gives up on the transfer
+    if (h_.apb_in_access() && !h_.pready() && h_.apb_access_cycles() == kWindowWaits + 1) {
+      const unsigned id = unsigned(h_.apb_current());
+      const ApbResult& t = h_.apb_result(id);
+      if (std::find(open_.begin(), open_.end(), id) != open_.end() && window_access(t.write, t.addr))
+        h_.error("%s %s set up in cycle %llu: PREADY still low in access cycle %u",
+                 window_name(t.addr).c_str(), t.write ? "write" : "read",
+                 (unsigned long long)t.setup_cycle, kWindowWaits + 1);
     }
     while (!open_.empty() && h_.apb_result(open_.front()).done) {
       finish(open_.front());
@@ -660,13 +657,12 @@ class WindowWatch {
   }
 
   void finish(unsigned id) {
+    // The harness checks each transfer's wait states against 1 to 6
     const ApbResult& t = h_.apb_result(id);
-    const unsigned n   = low_[id];
+    const unsigned n   = t.waits;
     if (!window_access(t.write, t.addr)) return;
     const std::string name = window_name(t.addr);
     const char* dir        = t.write ? "write" : "read";
-    h_.check(n >= 1 && n <= kWindowWaits, "%s %s set up in cycle %llu took %u wait states, expected 1 to %u",
-             name.c_str(), dir, (unsigned long long)t.setup_cycle, n, kWindowWaits);
     if (t.write) {
       worst_write = std::max(worst_write, n);
       ++writes;
@@ -701,7 +697,6 @@ class WindowWatch {
 
   Harness& h_;
   std::array<std::vector<EntryView>, kNumMems> history_;
-  std::map<unsigned, unsigned> low_;
   std::deque<unsigned> open_;
   size_t sig_seen_    = 0;
   int ready_wait_     = -1;
